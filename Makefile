@@ -1,0 +1,62 @@
+# Barite-LPM build targets
+BUILD ?= small
+SEED ?= 11
+JOBS ?= $(shell nproc)
+OUT := build/$(BUILD)
+RTL_F := rtl/brl_$(BUILD).f
+BUILDS := small large
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+# Verilator options shared by every simulation build. -O2 keeps the compile short.
+SIM_FLAGS := --binary --timing --assert -Wall -Wno-fatal -j $(JOBS) \
+	--x-assign unique --x-initial unique -O2 --output-split 20000 -CFLAGS -O1
+
+# Top-level tests run by make test, and those outside CI
+TOP_TESTS ?= $(shell cat dv/tests/ci_tests.txt 2>/dev/null)
+UNIT_TESTS ?= $(shell cat dv/unit/ci_units.txt 2>/dev/null)
+
+.PHONY: all lint test elab synth pnr perf clean
+
+all: lint test elab
+
+lint:
+	@for b in $(BUILDS); do \
+	  echo "lint: verilator $$b"; \
+	  $(VERILATOR) --lint-only -Wall -f rtl/brl_$$b.f --top-module brl_top || exit 1; \
+	  echo "lint: slang $$b"; \
+	  $(SLANG) -q -f rtl/brl_$$b.f --top brl_top || exit 1; \
+	done
+	@echo "lint: verible format check"
+	@verible-verilog-format --verify $$(sed -n 's/^rtl\//rtl\//p' rtl/brl_small.f) dv/sva/*.sv || \
+	  { echo "lint: files above need verible-verilog-format"; exit 1; }
+
+test:
+	@BUILD=$(BUILD) SEED=$(SEED) JOBS=$(JOBS) SIM_FLAGS="$(SIM_FLAGS)" \
+	  UNIT_TESTS="$(UNIT_TESTS)" TOP_TESTS="$(TOP_TESTS)" dv/scripts/run_tests.sh
+
+perf:
+	@BUILD=large SEED=$(SEED) JOBS=$(JOBS) SIM_FLAGS="$(SIM_FLAGS)" \
+	  UNIT_TESTS="" TOP_TESTS="perf_route perf_acl" dv/scripts/run_tests.sh
+
+elab:
+	@for b in $(BUILDS); do \
+	  echo "elab: yosys $$b"; \
+	  mkdir -p build/$$b; \
+	  $(YOSYS) -q -l build/$$b/elab.log -p "read_slang -f rtl/brl_$$b.f --top brl_top; \
+	    hierarchy -check -top brl_top; proc; opt_clean; check -assert; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr" >/dev/null || \
+	    { echo "elab: $$b failed, see build/$$b/elab.log"; exit 1; }; \
+	  echo "elab: $$b clean"; \
+	done
+
+synth:
+	@BUILD=$(BUILD) syn/run.sh synth
+
+pnr:
+	@BUILD=$(BUILD) syn/run.sh pnr
+
+clean:
+	rm -rf build

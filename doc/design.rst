@@ -1,0 +1,159 @@
+Barite-LPM microarchitecture
+============================
+
+This note describes how the units of Barite-LPM fit together inside ``brl_top``:
+the lookup pipeline stage by stage, how update engines share the one-port banks
+with lookups, how the route engine walks the trie, and the handshakes between
+the units. What is visible at the block's ports is specified in the interface
+specification (``interface.rst``). Types and widths are in ``brl_pkg``.
+
+Lookup pipeline
+---------------
+
+A lookup or a walk enters the intake register of ``brl_key`` in cycle 0. Every
+later cycle number below counts from there. A bank access "in cycle n" means
+that the address and write enable are presented to the RAM during cycle n, the
+RAM samples them at the end of cycle n, and read data is on the RAM output
+during cycle n+1.
+
+========================  =======================================================
+Cycle                     Route path
+========================  =======================================================
+0                         root table accessed with address {VRF, family}
+1                         root word registered, host hash of {VRF, dst} registered
+1                         host ways accessed (IPv6 lookups and /128 walks only)
+2                         root decode, the /0 becomes the first best match,
+                          level-0 bank accessed with the root's node pointer
+3 + 2L                    level L word registered (L = 0..15)
+4 + 2L                    level L search: longest of the four candidate lengths,
+                          result slot and child address, level L+1 accessed
+34                        result bank accessed with the best slot
+35                        result lane selected, host hit overrides the trie,
+                          merged with the ACL result, result register loaded
+36                        result presented to ``brl_key``
+========================  =======================================================
+
+``brl_pkg`` names these cycles (``STG_ROOT_ACC``, ``stg_level_acc(L)``,
+``STG_RES_ACC``, ``STG_MERGE``, ``PIPE_DEPTH``). A level that a lookup does not
+need (no valid node on its path at that level) leaves its bank idle in that
+cycle. The lookup latency seen at the ports is ``LOOKUP_LATENCY`` (37) clocks:
+a request accepted in the clock before cycle 0 has its result valid in cycle 36,
+when the result FIFO is empty and the result port is ready.
+
+The ACL path hashes the masked key of every tuple in cycle 0 and registers the
+bank addresses. It reads both banks of every tuple in cycle 1 and registers the
+stash of every tuple at the end of cycle 1, so the stash is sampled at the same
+point as the banks. The compares, the version filter and the priority reduction
+follow in pipeline stages, and every lookup is past all of them by cycle
+``STG_ACL_ACC + ACL_DRAIN_CLOCKS``. A delay line brings the ACL result to cycle
+35, where ``brl_lpm_pipe`` merges it (``probe_pipe_result``). An ACL miss
+carries the default action from the control register.
+
+``brl_key`` samples the active ACL version when it accepts a lookup and checks
+the VRF range there. An out-of-range VRF gives a route miss, an ACL miss with
+the default action, and the error flag; such a lookup uses no bank.
+
+Bank sharing
+------------
+
+Every bank is a one-port RAM behind ``brl_ram_1rw``. The RAMs live in the unit
+that reads them for lookups: the root table, the node banks, the result bank
+and the host ways in ``brl_lpm_pipe``, and the ACL banks in ``brl_acl_probe``.
+
+In every cycle the pipe reports which banks a lookup or a walk uses in that
+same cycle (``pipe_arb_*_use``, ``probe_arb_acl_use``). These signals come from
+registers through a few gates. ``brl_slot_arb`` grants at most one update-side
+request per bank, only in a cycle the bank is not used by the pipeline, and
+passes the granted access to the bank (``arb_pipe_*``, ``arb_probe_acl``).
+
+An update client holds a request (``*_valid`` and the access struct) stable
+until the cycle it is granted. The grant is combinational and takes effect in
+that same cycle, so a granted write is performed in the cycle of its grant, and
+the grant is the performed strobe. The client must not make ``valid`` depend on
+the grant. A granted read returns its data on the bank's read data output
+(``pipe_upd_*_rdata``, ``probe_aclupd_rdata``) in the next cycle only, and the
+client registers it then. The read data outputs are shared by the clients of a
+bank, which know by timing which cycle is theirs.
+
+The node banks and the result bank have two clients, ``brl_lpm_upd`` and
+``brl_alloc``, and the arbiter alternates between them when both wait. The root
+table and the host ways have one client, ``brl_lpm_upd``, and the ACL banks
+have one, ``brl_acl_upd``. A client can hold requests to several banks at once,
+and they are granted independently, so different banks proceed in parallel.
+
+The result bank has four lanes of one 20-bit next hop, each a separate RAM with
+its own write enable (``res_acc_t.lane_we``). A request with no lane enable set
+is a read of the whole word. Slot ``s`` is lane ``s[1:0]`` of word ``s >> 2``.
+
+Forced bubble
+-------------
+
+``brl_key`` tells the arbiter in every cycle whether it accepted a lookup
+(``key_arb_intake_busy``). When update work is waiting (any update-side request
+not granted in this cycle, or a walk pending) and the previous 31 cycles all
+accepted a lookup, the arbiter sets ``arb_key_bubble`` for one cycle. It is a
+register, and ``brl_key`` holds request ready low while it is set, so the next
+intake slot is idle and passes every bank in turn. Lookups therefore keep at
+least 31 of every 32 intake slots.
+
+Walks
+-----
+
+``brl_lpm_upd`` reads the trie by a walk, a pseudo-lookup that enters the
+intake register in a cycle in which no lookup is accepted
+(``lpmupd_key_walk_valid``, ``key_lpmupd_walk_ready``). A walk carries a VRF,
+a family, a normalized address and a length. It reads the root entry, and then
+level L for every L with 4L < length while the path exists (the parent's
+external bit for the nibble is set). A walk of length 128 reads the root entry
+and both host buckets of its address instead of the trie. A walk produces no
+result and takes no credit, and the ACL banks do not see it.
+
+The pipe reports what a walk reads: the root entry in cycle 2
+(``pipe_lpmupd_walk_root``), every node word with its level and address in
+cycle 4 + 2L (``pipe_lpmupd_walk_node``), both host buckets with their
+addresses in cycle 3 (``pipe_lpmupd_walk_host``), and ``pipe_lpmupd_walk_done``
+in cycle 36. ``brl_lpm_upd`` keeps at most one walk in flight.
+
+Route engine and allocator
+--------------------------
+
+``brl_cmd`` hands route commands to ``brl_lpm_upd`` with a valid/ready
+handshake (``route_cmd_t``, addresses already normalized and host bits beyond
+the length cleared). The engine runs one command at a time and answers with
+``lpmupd_cmd_done_valid`` and a status, held until ``cmd_lpmupd_done_ready``.
+
+The allocator serves one request at a time (``alloc_req_t``: bank 0 to 15 for
+the node banks, 16 for the result bank, a size in words or slots, and whether a
+delete asks). The answer comes some cycles later as ``alloc_lpmupd_rsp_valid``
+with ``ok`` and the pointer (a word address in a node bank, a slot number in
+the result bank), or ``ok`` low for out-of-memory. Frees (``alloc_free_t``)
+carry the bank, pointer and size, whether the array was linked (it then enters
+quarantine for ``QUARANTINE_CLOCKS`` from the clock the free is accepted) and
+whether it may refill the delete reserve. ``brl_lpm_upd`` sends the frees of a
+command's old arrays only after the clock in which its commit was performed,
+and sends its completion after them.
+
+ACL engine and probe
+--------------------
+
+``brl_acl_upd`` owns the tuple masks and the stashes, which are flops, and
+drives them to the probe. It reads and writes the bucket banks through the
+arbiter like the route engine. It owns the active version bit, which it flips
+in a clock of its choosing between two lookups, and ``brl_key`` samples it.
+
+Reset and initialization
+------------------------
+
+All units use the synchronized reset. After it ends, ``brl_lpm_upd`` clears
+the root table and the host ways and ``brl_acl_upd`` clears the ACL banks
+through their bank ports. Each raises its ``*_init_done`` when finished, and
+request and command ready stay low until both have.
+
+RAM wrapper
+-----------
+
+``brl_ram_1rw`` has parameters ``DEPTH`` and ``WIDTH`` and ports ``clk``,
+``en``, ``we``, ``addr``, ``wdata`` and ``rdata``. Read data appears in the
+clock after an enabled read and holds until the next enabled read. Arrays of
+at most 4,096 bits are flops; larger ones tile the platform's SRAM macros when
+``BRL_SYNTH_MACROS`` is defined and use a behavioral array otherwise.

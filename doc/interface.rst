@@ -1,0 +1,397 @@
+Barite-LPM interface specification
+==================================
+
+Barite-LPM answers one route lookup and one ACL classification per clock. A
+lookup request carries a VRF, an address family, a destination and source
+address, ports, protocol, DSCP and a tag. Its result carries the next hop of
+the longest matching route prefix in that VRF and family, and the rule index
+and action of the highest-priority matching ACL rule. Software changes the
+route table and the ACL through a command stream and reads status through an
+AXI4-Lite port. Everything runs on one clock with one asynchronous active-low
+reset.
+
+Build parameters
+----------------
+
+Two builds exist and are selected when the RTL is compiled (the ``large`` build
+defines ``BRL_BUILD_LARGE``). The build parameters can be read from the
+``BUILD0`` and ``BUILD1`` registers.
+
+=============================  ===========  ===========
+Parameter                      small        large
+=============================  ===========  ===========
+VRFs (``NUM_VRF``)             256          4,096
+ACL tuples (``NUM_TUPLES``)    8            16
+Rated ACL rules per tuple      256          1,024
+Rated IPv6 host routes         4,096        65,536
+Trie node words                32,768       524,288
+Result slots                   32,768       524,288
+Lookup latency (clocks)        37           37
+=============================  ===========  ===========
+
+Ports
+-----
+
+All ports are synchronous to ``clk``. Multi-bit fields are little-endian
+(bit 0 is the least significant).
+
+===================  =====  ==========  =====================================================
+Port                 Dir    Width       Meaning
+===================  =====  ==========  =====================================================
+``clk``              in     1           Clock
+``rst_n``            in     1           Asynchronous reset, active low
+``cmd_tvalid``       in     1           Command stream (AXI4-Stream)
+``cmd_tready``       out    1
+``cmd_tdata``        in     128
+``cmd_tlast``        in     1           Last beat of a command
+``cpl_tvalid``       out    1           Completion stream (AXI4-Stream)
+``cpl_tready``       in     1
+``cpl_tdata``        out    64
+``cpl_tlast``        out    1           Always 1 with ``cpl_tvalid``
+``axil_*``           both               AXI4-Lite slave, 12-bit address, 32-bit data
+                                        (``aw``, ``w`` with ``wstrb``, ``b``, ``ar``, ``r``
+                                        channels, no ``prot``)
+``req_valid``        in     1           Lookup request
+``req_ready``        out    1
+``req_vrf``          in     12
+``req_fam``          in     1           0 IPv4, 1 IPv6
+``req_dst``          in     128         Destination address (IPv4 in bits [31:0])
+``req_src``          in     128         Source address (IPv4 in bits [31:0])
+``req_sport``        in     16          Source port
+``req_dport``        in     16          Destination port
+``req_proto``        in     8           Protocol
+``req_dscp``         in     6           DSCP
+``req_tag``          in     16          Returned with the result
+``res_valid``        out    1           Lookup result
+``res_ready``        in     1
+``res_tag``          out    16
+``res_route_hit``    out    1           A route prefix matched
+``res_nh``           out    20          Next hop of the longest match, 0 on a miss
+``res_len``          out    8           Matched length (0 to 32, 0 to 64 or 128), 0 on a miss
+``res_acl_hit``      out    1           An ACL rule matched
+``res_rule``         out    16          Rule index of the best rule, 0 on a miss
+``res_action``       out    4           Action of the best rule, default action on a miss
+``res_error``        out    1           The request's VRF was out of range
+===================  =====  ==========  =====================================================
+
+The request and result ports follow the valid/ready rules of AXI4-Stream:
+a transfer happens in a clock where both are high, and ``valid`` with its data
+is held until then.
+
+Lookups
+-------
+
+Route lookup
+~~~~~~~~~~~~
+
+The route table holds, for every VRF and family, a set of prefixes with a
+20-bit next hop each. IPv4 prefixes have lengths 0 to 32. IPv6 prefixes have
+lengths 0 to 64, and IPv6 host routes have length 128. A lookup returns the
+longest prefix of the request's VRF and family that matches the destination
+address. IPv4 addresses are taken from bits [31:0] of the address fields, and
+bits [127:32] are ignored. An IPv4 lookup never matches an IPv6 route, whatever
+the address bits.
+
+When a prefix matches, ``res_route_hit`` is 1 and ``res_nh`` and ``res_len``
+give the next hop and length of the longest one. A /0 route matches every
+address of its VRF and family. Otherwise all three fields are 0.
+
+ACL classification
+~~~~~~~~~~~~~~~~~~
+
+The ACL is a set of rules in up to ``NUM_TUPLES`` tuples. Every rule of a tuple
+uses the tuple's mask, and the key of a lookup is
+
+    {VRF, family, source address, destination address, source port,
+    destination port, protocol, DSCP}
+
+with IPv4 addresses in the same place as for routes. A mask selects, per field:
+
+=====================  ==============================================================
+Mask field             Meaning
+=====================  ==============================================================
+VRF exact              1: the VRF must be equal, 0: any VRF
+source length          0 to 32 (IPv4) or 0 to 128 (IPv6) leading address bits compared
+destination length     as for the source
+source-port length     0 to 16 leading bits of the port compared
+destination-port len.  as for the source port
+protocol exact         1: equal, 0: any
+DSCP exact             1: equal, 0: any
+=====================  ==============================================================
+
+The family is always compared. A rule matches a lookup when every compared bit
+of the lookup's key equals the rule's key. Key bits that the mask does not
+compare are ignored, both in the rule and in the lookup. Among all matching
+rules the one with the larger 16-bit priority wins. When two rules of different
+tuples have the same priority, the rule of the lower tuple index wins. A tuple
+holds at most one rule with a given masked key in each version, so ties inside
+one tuple cannot happen.
+
+When a rule matches, ``res_acl_hit`` is 1 and ``res_rule`` and ``res_action``
+are the rule's 16-bit index and 4-bit action. Otherwise ``res_acl_hit`` and
+``res_rule`` are 0 and ``res_action`` is the default action from the ``CONTROL``
+register. A lookup in flight while ``CONTROL`` is written may see either value.
+
+VRF range
+~~~~~~~~~
+
+A request whose ``req_vrf`` is ``NUM_VRF`` or larger is answered with a route
+miss, an ACL miss with the default action, and ``res_error`` set to 1. Every
+other result has ``res_error`` 0.
+
+Latency, order and flow control
+-------------------------------
+
+Results leave in request order, each with the tag of its request. Every result
+takes exactly 37 clocks: a request transferred in clock n has its result valid
+in clock n + 37 whenever ``res_ready`` was high and no earlier result is still
+waiting. A result that cannot leave waits in an internal FIFO.
+
+``req_ready`` drops before a result could be lost, so the result port can be
+held off for any time. ``req_ready`` depends only on internal registers and
+never on ``req_valid``. With ``res_ready`` held high and no table updates,
+``req_ready`` stays high and one result leaves every clock. While the update
+engines have work waiting, ``req_ready`` is low for at most one clock in every
+32.
+
+Commands
+--------
+
+A command is an AXI4-Stream packet of 128-bit beats on the command port. Its
+last beat has ``cmd_tlast`` set. The opcode in beat 0 fixes the number of
+beats.
+
+=========  ====================  =====
+Opcode     Command               Beats
+=========  ====================  =====
+``0x01``   route add             2
+``0x02``   route delete          2
+``0x03``   ACL stage add         4
+``0x04``   ACL stage delete      4
+``0x05``   ACL commit            1
+=========  ====================  =====
+
+Every command carries a 16-bit tag, which is returned in its completion. Bits
+not listed below are reserved, must be written as zero and are ignored.
+
+Route commands
+~~~~~~~~~~~~~~
+
+==========  =========  =======================================================
+Beat        Bits       Field
+==========  =========  =======================================================
+0           [7:0]      opcode
+0           [23:8]     tag
+0           [39:28]    VRF
+0           [40]       family (0 IPv4, 1 IPv6)
+0           [55:48]    prefix length
+0           [83:64]    next hop (route add only)
+1           [127:0]    prefix (IPv4 in bits [31:0])
+==========  =========  =======================================================
+
+Address bits beyond the prefix length are ignored, so 10.1.2.3/16 names the
+same prefix as 10.1.0.0/16. An add of a prefix that is already in the table
+returns duplicate and leaves its next hop unchanged. A delete of a prefix that
+is not in the table returns not found.
+
+ACL stage commands
+~~~~~~~~~~~~~~~~~~
+
+==========  =========  =======================================================
+Beat        Bits       Field
+==========  =========  =======================================================
+0           [7:0]      opcode
+0           [23:8]     tag
+0           [27:24]    tuple
+0           [39:28]    VRF
+0           [40]       family (0 IPv4, 1 IPv6)
+0           [63:48]    priority (stage add only)
+0           [79:64]    rule index (stage add only)
+0           [83:80]    action (stage add only)
+0           [95:88]    protocol
+0           [101:96]   DSCP
+1           [127:0]    source address (IPv4 in bits [31:0])
+2           [127:0]    destination address (IPv4 in bits [31:0])
+3           [15:0]     source port
+3           [31:16]    destination port
+3           [39:32]    source length
+3           [47:40]    destination length
+3           [52:48]    source-port length
+3           [60:56]    destination-port length
+3           [64]       VRF exact
+3           [65]       protocol exact
+3           [66]       DSCP exact
+==========  =========  =======================================================
+
+ACL commands build the next version of the ACL without changing what lookups
+see. Stage add puts a rule into the staged version, and stage delete removes
+the rule of the tuple whose masked key equals the command's masked key from the
+staged version. Stage add of a masked key that the staged version of the tuple
+already holds returns duplicate. Stage delete of a key it does not hold returns
+not found. To change the priority, rule index or action of a rule, software
+stages a delete and an add of the same key.
+
+A tuple takes its mask from the first stage add into it while it holds no rule
+in either version. A stage add or stage delete whose mask differs from the
+mask of a tuple that holds rules is invalid. The mask comparison covers every
+mask field. A tuple whose last rule has gone from both versions is free to
+take a new mask.
+
+ACL commit
+~~~~~~~~~~
+
+==========  =========  =======================================================
+Beat        Bits       Field
+==========  =========  =======================================================
+0           [7:0]      opcode
+0           [23:8]     tag
+==========  =========  =======================================================
+
+ACL commit makes the staged version the active one in one step and starts the
+next staged version as a copy of it.
+
+Argument checks
+~~~~~~~~~~~~~~~
+
+A command is invalid, changes nothing, and still completes in order with status
+invalid when any of these holds:
+
+* the opcode is not in the table above,
+* the packet has fewer beats than its opcode needs (``cmd_tlast`` early), or
+  more (``cmd_tlast`` missing on the last beat; the extra beats up to and
+  including the one with ``cmd_tlast`` are discarded),
+* the VRF is ``NUM_VRF`` or larger,
+* a route command has an IPv4 length over 32, or an IPv6 length from 65 to
+  127 or over 128,
+* an ACL command names a tuple of ``NUM_TUPLES`` or more, a source or
+  destination length over 32 (IPv4) or 128 (IPv6), or a port length over 16,
+* an ACL stage command's mask differs from the mask of a tuple that holds
+  rules.
+
+A malformed packet produces exactly one completion, with the opcode and tag of
+its beat 0. A packet is never split or merged with the next one.
+
+Completions
+~~~~~~~~~~~
+
+Every command produces one completion on the completion stream, in command
+order, whatever engine ran it. Each completion is one 64-bit beat with
+``cpl_tlast`` set.
+
+=========  ===============================================================
+Bits       Field
+=========  ===============================================================
+[15:0]     tag of the command
+[23:16]    opcode of the command as received
+[27:24]    status
+[63:28]    zero
+=========  ===============================================================
+
+======  ============  ==========================================================
+Value   Status        Meaning
+======  ============  ==========================================================
+0       ok            The command took effect
+1       table full    No room for the add; the table is unchanged
+2       not found     The delete named an absent prefix or rule; nothing changed
+3       duplicate     The add named a present prefix or rule; nothing changed
+4       invalid       The command failed the argument checks; nothing changed
+======  ============  ==========================================================
+
+Any route add and any ACL stage add can return table full, and then nothing
+has changed. At or below the rated capacity of the build (the table above, with
+the route table of a realistic mix of prefix lengths) table full is not
+returned. Route deletes and ACL stage deletes never return table full.
+
+Ordering rules
+--------------
+
+Route and ACL commands run in their own engines and can finish in either order
+inside the block, but completions always leave in command order. Each engine
+runs its commands in order.
+
+A command is in flight from the clock its last beat is accepted until the
+clock its completion is transferred. A route command's effect becomes visible
+to lookups at one clock between those two. Every lookup result equals the
+answer of a table in which each command in flight at the lookup's request has
+either taken effect or not, and each command completed before the request has
+taken effect. In particular, a lookup requested after a route command's
+completion has been transferred sees its effect, and a lookup never sees a
+table in which a route is missing because another route is being added or
+removed nearby.
+
+ACL stage commands never change a result. An ACL commit changes the active
+version at one clock while it is in flight. Each lookup is classified entirely
+against one version: the version active before a commit in flight or the one
+after it, never a mixture, and a lookup requested after the commit's completion
+sees the new version. Rules keep matching while the hardware moves them
+between buckets.
+
+The route table and the ACL are independent, so a result's route fields and
+ACL fields follow these rules separately.
+
+Registers
+---------
+
+The AXI4-Lite port has 32-bit registers at the byte addresses below. Reads of
+any address answer OKAY, and addresses not listed read zero. Writes answer
+OKAY to ``CONTROL`` and SLVERR to every other address, and then change nothing.
+Write and read transactions are handled one at a time. ``wstrb`` bytes that are
+0 leave the byte unchanged. Counters are 32 bits, wrap, and count from reset or
+from the last counter clear.
+
+=========  =================  =====  ===========================================
+Address    Name               Type   Contents
+=========  =================  =====  ===========================================
+``0x000``  ``ID``             RO     ``0x42524C4D``
+``0x004``  ``VERSION``        RO     ``0x00010000``
+``0x008``  ``BUILD0``         RO     [15:0] ``NUM_VRF``, [23:16] ``NUM_TUPLES``,
+                                     [24] large build
+``0x00C``  ``BUILD1``         RO     [7:0] lookup latency, [15:8] log2 of host
+                                     buckets per way, [23:16] log2 of ACL
+                                     buckets per bank, [31:24] log2 of result
+                                     words
+``0x010``  ``STATUS``         RO     [0] initialization done, [1] route engine
+                                     busy, [2] ACL engine busy, [3] active ACL
+                                     version, [4] ACL cleanup running
+``0x014``  ``CONTROL``        RW     [3:0] ACL default action (reset 0),
+                                     [8] write 1 to clear every counter (reads 0)
+``0x020``  ``LOOKUPS``        RO     Lookup requests accepted
+``0x024``  ``WALKS``          RO     Trie walks issued by the route engine
+``0x028``  ``BUBBLES``        RO     Intake slots forced idle for updates
+``0x02C``  ``MALFORMED``      RO     Packets with a bad opcode or beat count
+``0x030``  ``CPL_OK``         RO     Completions with status ok
+``0x034``  ``CPL_FULL``       RO     Completions with status table full
+``0x038``  ``CPL_NOTFOUND``   RO     Completions with status not found
+``0x03C``  ``CPL_DUPLICATE``  RO     Completions with status duplicate
+``0x040``  ``CPL_INVALID``    RO     Completions with status invalid
+``0x050``  ``ROUTES_V4``      RO     IPv4 prefixes in the table
+``0x054``  ``ROUTES_V6``      RO     IPv6 prefixes of length 0 to 64
+``0x058``  ``HOST_ROUTES``    RO     IPv6 host routes
+``0x05C``  ``ACL_V0``         RO     ACL rules live in version 0
+``0x060``  ``ACL_V1``         RO     ACL rules live in version 1
+``0x064``  ``LAST_ERROR``     RO     Last completion with a status other than
+                                     ok: [15:0] tag, [23:16] opcode,
+                                     [27:24] status
+``0x100``  ``FREE_WORDS[n]``  RO     Free words of node bank n at
+                                     ``0x100 + 4n`` (n = 0 to 15), free slots of
+                                     the result bank at ``0x140``
+=========  =================  =====  ===========================================
+
+A C header with these addresses and fields is in ``include/brl_regs.h``.
+
+Reset and initialization
+------------------------
+
+While ``rst_n`` is low, every valid and ready output is low, and lookups,
+commands and completions in flight are discarded. A transfer in progress on
+any port when reset is asserted is lost. Reset clears the route table and the
+ACL, the counters, the ``CONTROL`` register and the active ACL version.
+
+After ``rst_n`` rises, the block spends a few clocks in its reset synchronizer
+and then clears its tables, which takes about one clock per host bucket
+(1,024 clocks in the small build, 16,384 in the large). During this time
+``req_ready`` and ``cmd_tready`` are low. The AXI4-Lite port is held in reset
+for two clocks after ``rst_n`` rises and then answers, so a transfer presented
+in the first clock after reset is accepted a few clocks later and completes
+normally. ``STATUS`` bit 0 shows when initialization is done. From the clock
+``STATUS`` bit 0 reads 1, commands and lookups are accepted.

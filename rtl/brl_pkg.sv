@@ -1,0 +1,382 @@
+// Barite-LPM shared types, widths and build parameters
+package brl_pkg;
+
+  // Build selection
+`ifdef BRL_BUILD_LARGE
+  localparam int NUM_VRF = 4096;
+  localparam int NUM_TUPLES = 16;
+  localparam int ACL_BUCKETS = 512;
+  localparam int HOST_BUCKETS = 16384;
+  localparam int RES_WORDS = 131072;
+  localparam int LEVEL_DEPTH[16] = '{
+      8192, 8192, 16384, 32768, 65536, 65536, 65536, 65536,
+      32768, 16384, 16384, 65536, 16384, 16384, 16384, 16384
+  };
+  localparam bit BUILD_LARGE = 1'b1;
+`else
+  localparam int NUM_VRF = 256;
+  localparam int NUM_TUPLES = 8;
+  localparam int ACL_BUCKETS = 128;
+  localparam int HOST_BUCKETS = 1024;
+  localparam int RES_WORDS = 8192;
+  localparam int LEVEL_DEPTH[16] = '{
+      512, 512, 1024, 2048, 4096, 4096, 4096, 4096,
+      2048, 1024, 1024, 4096, 1024, 1024, 1024, 1024
+  };
+  localparam bit BUILD_LARGE = 1'b0;
+`endif
+
+  // Field widths
+  localparam int NUM_LEVELS = 16;
+  localparam int VRF_W = 12;
+  localparam int ADDR_W = 128;
+  localparam int NH_W = 20;
+  localparam int LEN_W = 8;
+  localparam int TAG_W = 16;
+  localparam int PRIO_W = 16;
+  localparam int RULE_W = 16;
+  localparam int ACTION_W = 4;
+  localparam int TUPLE_W = 4;
+  localparam int STATUS_W = 4;
+  localparam int OPCODE_W = 8;
+  localparam int IBM_W = 30;
+  localparam int EBM_W = 16;
+  localparam int HOST_WAYS = 2;
+  localparam int HOST_ENTRIES = 4;
+  localparam int ACL_ENTRIES = 2;
+  localparam int STASH_ENTRIES = 4;
+  localparam int RES_LANES = 4;
+  localparam int MOVE_BOUND = 8;
+
+  // Derived widths
+  localparam int MAX_LEVEL_DEPTH = BUILD_LARGE ? 65536 : 4096;
+  localparam int ROOT_ENTRIES = 2 * NUM_VRF;
+  localparam int ROOT_AW = $clog2(ROOT_ENTRIES);
+  localparam int NODE_PTR_W = $clog2(MAX_LEVEL_DEPTH);
+  localparam int RES_AW = $clog2(RES_WORDS);
+  localparam int RES_SLOT_W = RES_AW + 2;
+  localparam int HOST_AW = $clog2(HOST_BUCKETS);
+  localparam int ACL_AW = $clog2(ACL_BUCKETS);
+  localparam int ALLOC_BANKS = NUM_LEVELS + 1;
+  localparam int ALLOC_BANK_W = 5;
+  localparam int ALLOC_SIZE_W = 5;
+  localparam int ALLOC_PTR_W = RES_SLOT_W > NODE_PTR_W ? RES_SLOT_W : NODE_PTR_W;
+  localparam int RES_BANK = NUM_LEVELS;
+  localparam int MAX_CHILD_ARRAY = 16;
+  localparam int MAX_RES_ARRAY = 30;
+  localparam int COUNT_W = 24;
+
+  // Pipeline stage plan, in clocks after the intake register (cycle 0)
+  localparam int STG_ROOT_ACC = 0;
+  localparam int STG_HOST_ACC = 1;
+  localparam int STG_ACL_ACC = 1;
+  localparam int STG_LVL0_ACC = 2;
+  localparam int STG_RES_ACC = STG_LVL0_ACC + 2 * NUM_LEVELS;
+  localparam int STG_MERGE = STG_RES_ACC + 1;
+  localparam int PIPE_DEPTH = STG_MERGE + 1;
+  localparam int LOOKUP_LATENCY = PIPE_DEPTH + 1;
+  localparam int RESULT_FIFO_DEPTH = PIPE_DEPTH + 4;
+  localparam int QUARANTINE_CLOCKS = PIPE_DEPTH + 2;
+  localparam int BUBBLE_PERIOD = 32;
+  localparam int ACL_DRAIN_CLOCKS = 6;
+
+  function automatic int stg_level_acc(input int level);
+    return STG_LVL0_ACC + 2 * level;
+  endfunction
+
+  // Opcodes and status codes
+  localparam logic [OPCODE_W-1:0] OP_ROUTE_ADD = 8'h01;
+  localparam logic [OPCODE_W-1:0] OP_ROUTE_DEL = 8'h02;
+  localparam logic [OPCODE_W-1:0] OP_ACL_ADD = 8'h03;
+  localparam logic [OPCODE_W-1:0] OP_ACL_DEL = 8'h04;
+  localparam logic [OPCODE_W-1:0] OP_ACL_COMMIT = 8'h05;
+
+  typedef enum logic [STATUS_W-1:0] {
+    STATUS_OK         = 4'd0,
+    STATUS_TABLE_FULL = 4'd1,
+    STATUS_NOT_FOUND  = 4'd2,
+    STATUS_DUPLICATE  = 4'd3,
+    STATUS_INVALID    = 4'd4
+  } status_e;
+
+  localparam logic FAM_V4 = 1'b0;
+  localparam logic FAM_V6 = 1'b1;
+
+  // Table formats
+  typedef struct packed {
+    logic                  def_valid;
+    logic [NH_W-1:0]       def_nh;
+    logic                  node_valid;
+    logic [NODE_PTR_W-1:0] node_ptr;
+  } root_entry_t;
+
+  typedef struct packed {
+    logic [IBM_W-1:0]      ibm;
+    logic [EBM_W-1:0]      ebm;
+    logic [NODE_PTR_W-1:0] child_ptr;
+    logic [RES_SLOT_W-1:0] res_ptr;
+  } node_word_t;
+
+  typedef logic [RES_LANES-1:0][NH_W-1:0] res_word_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic [VRF_W-1:0]  vrf;
+    logic [ADDR_W-1:0] addr;
+    logic [NH_W-1:0]   nh;
+  } host_entry_t;
+
+  typedef host_entry_t [HOST_ENTRIES-1:0] host_bucket_t;
+
+  typedef struct packed {
+    logic [VRF_W-1:0]  vrf;
+    logic              fam;
+    logic [ADDR_W-1:0] src;
+    logic [ADDR_W-1:0] dst;
+    logic [15:0]       sport;
+    logic [15:0]       dport;
+    logic [7:0]        proto;
+    logic [5:0]        dscp;
+  } acl_key_t;
+
+  typedef struct packed {
+    logic       vrf_exact;
+    logic [7:0] src_len;
+    logic [7:0] dst_len;
+    logic [4:0] sport_len;
+    logic [4:0] dport_len;
+    logic       proto_exact;
+    logic       dscp_exact;
+  } acl_mask_t;
+
+  typedef struct packed {
+    logic [1:0]          live;
+    acl_key_t            key;
+    logic [PRIO_W-1:0]   prio;
+    logic [RULE_W-1:0]   rule;
+    logic [ACTION_W-1:0] action;
+  } acl_entry_t;
+
+  typedef acl_entry_t [ACL_ENTRIES-1:0] acl_bucket_t;
+  typedef acl_entry_t [STASH_ENTRIES-1:0] acl_stash_t;
+
+  // Lookup path
+  typedef struct packed {
+    logic [VRF_W-1:0]  vrf;
+    logic              fam;
+    logic [ADDR_W-1:0] dst;
+    logic [ADDR_W-1:0] src;
+    logic [15:0]       sport;
+    logic [15:0]       dport;
+    logic [7:0]        proto;
+    logic [5:0]        dscp;
+    logic [TAG_W-1:0]  tag;
+  } lookup_req_t;
+
+  typedef struct packed {
+    logic [VRF_W-1:0]  vrf;
+    logic              fam;
+    logic [ADDR_W-1:0] addr;
+    logic [LEN_W-1:0]  len;
+  } walk_req_t;
+
+  // One intake slot. Addresses are normalized (IPv4 in [127:96]).
+  typedef struct packed {
+    logic             lookup;
+    logic             walk;
+    lookup_req_t      req;
+    logic             version;
+    logic             vrf_err;
+    logic [LEN_W-1:0] walk_len;
+  } intake_t;
+
+  typedef struct packed {
+    logic [TAG_W-1:0]    tag;
+    logic                route_hit;
+    logic [NH_W-1:0]     nh;
+    logic [LEN_W-1:0]    len;
+    logic                acl_hit;
+    logic [RULE_W-1:0]   rule;
+    logic [ACTION_W-1:0] action;
+    logic                error;
+  } result_t;
+
+  typedef struct packed {
+    logic                acl_hit;
+    logic [RULE_W-1:0]   rule;
+    logic [ACTION_W-1:0] action;
+  } acl_result_t;
+
+  // Walk reports
+  typedef struct packed {
+    logic [3:0]            level;
+    logic [NODE_PTR_W-1:0] addr;
+    node_word_t            word;
+  } walk_node_t;
+
+  typedef struct packed {
+    logic [HOST_WAYS-1:0][HOST_AW-1:0] addr;
+    host_bucket_t [HOST_WAYS-1:0]      bucket;
+  } walk_host_t;
+
+  // Update-side bank accesses. A read is an access with no write enable.
+  typedef struct packed {
+    logic               we;
+    logic [ROOT_AW-1:0] addr;
+    root_entry_t        wdata;
+  } root_acc_t;
+
+  typedef struct packed {
+    logic                  we;
+    logic [NODE_PTR_W-1:0] addr;
+    node_word_t            wdata;
+  } node_acc_t;
+
+  typedef struct packed {
+    logic [RES_LANES-1:0] lane_we;
+    logic [RES_AW-1:0]    addr;
+    res_word_t            wdata;
+  } res_acc_t;
+
+  typedef struct packed {
+    logic               we;
+    logic [HOST_AW-1:0] addr;
+    host_bucket_t       wdata;
+  } host_acc_t;
+
+  typedef struct packed {
+    logic              we;
+    logic [ACL_AW-1:0] addr;
+    acl_bucket_t       wdata;
+  } acl_acc_t;
+
+  // Commands between brl_cmd and the engines
+  typedef struct packed {
+    logic              del;
+    logic [VRF_W-1:0]  vrf;
+    logic              fam;
+    logic [LEN_W-1:0]  len;
+    logic [ADDR_W-1:0] pfx;
+    logic [NH_W-1:0]   nh;
+  } route_cmd_t;
+
+  typedef enum logic [1:0] {
+    ACL_OP_ADD    = 2'd0,
+    ACL_OP_DEL    = 2'd1,
+    ACL_OP_COMMIT = 2'd2
+  } acl_op_e;
+
+  typedef struct packed {
+    acl_op_e             op;
+    logic [TUPLE_W-1:0]  tuple;
+    acl_key_t            key;
+    acl_mask_t           mask;
+    logic [PRIO_W-1:0]   prio;
+    logic [RULE_W-1:0]   rule;
+    logic [ACTION_W-1:0] action;
+  } acl_cmd_t;
+
+  // Allocator requests
+  typedef struct packed {
+    logic [ALLOC_BANK_W-1:0] bank;
+    logic [ALLOC_SIZE_W-1:0] size;
+    logic                    for_delete;
+  } alloc_req_t;
+
+  typedef struct packed {
+    logic                   ok;
+    logic [ALLOC_PTR_W-1:0] ptr;
+  } alloc_rsp_t;
+
+  typedef struct packed {
+    logic [ALLOC_BANK_W-1:0] bank;
+    logic [ALLOC_PTR_W-1:0]  ptr;
+    logic [ALLOC_SIZE_W-1:0] size;
+    logic                    quarantine;
+    logic                    refill;
+  } alloc_free_t;
+
+  // Occupancy and status reported to the register block
+  typedef struct packed {
+    logic [COUNT_W-1:0] routes_v4;
+    logic [COUNT_W-1:0] routes_v6;
+    logic [COUNT_W-1:0] host_routes;
+  } lpm_stats_t;
+
+  typedef struct packed {
+    logic [COUNT_W-1:0] entries_v0;
+    logic [COUNT_W-1:0] entries_v1;
+  } acl_stats_t;
+
+  typedef logic [ALLOC_BANKS-1:0][COUNT_W-1:0] alloc_free_words_t;
+
+  // Fixed hashes. Each is a CRC, so it maps to an XOR tree per output bit.
+  function automatic logic [15:0] crc16_step(input logic [15:0] crc, input logic bit_in,
+                                             input logic [15:0] poly);
+    return {crc[14:0], 1'b0} ^ ((crc[15] ^ bit_in) ? poly : 16'h0000);
+  endfunction
+
+  function automatic logic [ACL_AW-1:0] acl_hash(input acl_key_t key, input logic way);
+    logic [15:0] crc;
+    logic [$bits(acl_key_t)-1:0] bits;
+    bits = key;
+    crc  = way ? 16'hFFFF : 16'h1D0F;
+    for (int i = 0; i < $bits(acl_key_t); i++) begin
+      crc = crc16_step(crc, bits[i], way ? 16'h8005 : 16'h1021);
+    end
+    return crc[ACL_AW-1:0];
+  endfunction
+
+  function automatic logic [HOST_AW-1:0] host_hash(input logic [VRF_W-1:0] vrf,
+                                                   input logic [ADDR_W-1:0] addr, input logic way);
+    logic [15:0] crc;
+    logic [VRF_W+ADDR_W-1:0] bits;
+    bits = {vrf, addr};
+    crc  = way ? 16'hFFFF : 16'h1D0F;
+    for (int i = 0; i < VRF_W + ADDR_W; i++) begin
+      crc = crc16_step(crc, bits[i], way ? 16'h8005 : 16'h1021);
+    end
+    return crc[HOST_AW-1:0];
+  endfunction
+
+  // Key bits kept by a tuple mask
+  function automatic logic [ADDR_W-1:0] prefix_mask128(input logic [7:0] len);
+    logic [ADDR_W-1:0] m;
+    for (int i = 0; i < ADDR_W; i++) m[ADDR_W-1-i] = (i < int'(len));
+    return m;
+  endfunction
+
+  function automatic logic [15:0] prefix_mask16(input logic [4:0] len);
+    logic [15:0] m;
+    for (int i = 0; i < 16; i++) m[15-i] = (i < int'(len));
+    return m;
+  endfunction
+
+  function automatic acl_key_t acl_apply_mask(input acl_key_t key, input acl_mask_t mask);
+    acl_key_t k;
+    k.vrf   = mask.vrf_exact ? key.vrf : '0;
+    k.fam   = key.fam;
+    k.src   = key.src & prefix_mask128(mask.src_len);
+    k.dst   = key.dst & prefix_mask128(mask.dst_len);
+    k.sport = key.sport & prefix_mask16(mask.sport_len);
+    k.dport = key.dport & prefix_mask16(mask.dport_len);
+    k.proto = mask.proto_exact ? key.proto : '0;
+    k.dscp  = mask.dscp_exact ? key.dscp : '0;
+    return k;
+  endfunction
+
+  // Internal bitmap position of a prefix of depth 1..4 inside a node
+  function automatic logic [4:0] ibm_pos(input logic [2:0] depth, input logic [3:0] nibble);
+    unique case (depth)
+      3'd1: return 5'd0 + 5'(nibble[3]);
+      3'd2: return 5'd2 + 5'(nibble[3:2]);
+      3'd3: return 5'd6 + 5'(nibble[3:1]);
+      default: return 5'd14 + 5'(nibble);
+    endcase
+  endfunction
+
+  function automatic logic [3:0] addr_nibble(input logic [ADDR_W-1:0] addr, input int level);
+    return addr[ADDR_W-1-4*level-:4];
+  endfunction
+
+endpackage

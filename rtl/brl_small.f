@@ -1,0 +1,15 @@
+rtl/brl_pkg.sv
+rtl/brl_rst_sync.sv
+rtl/brl_ram_1rw.sv
+rtl/brl_ram_lanes.sv
+rtl/brl_fifo.sv
+rtl/brl_key.sv
+rtl/brl_slot_arb.sv
+rtl/brl_lpm_level.sv
+rtl/brl_lpm_pipe.sv
+rtl/brl_acl_probe.sv
+rtl/brl_lpm_upd.sv
+rtl/brl_alloc.sv
+rtl/brl_acl_upd.sv
+rtl/brl_cmd.sv
+rtl/brl_top.sv
