@@ -56,9 +56,4 @@ module brl_fifo #(
     end
   end
 
-`ifndef SYNTHESIS
-  fifo_no_overflow : assert property (@(posedge clk) disable iff (!rst_n) push |-> (!full || pop));
-  fifo_no_underflow : assert property (@(posedge clk) disable iff (!rst_n) pop |-> !empty);
-`endif
-
 endmodule

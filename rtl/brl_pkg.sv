@@ -66,7 +66,9 @@ package brl_pkg;
   localparam int MAX_RES_ARRAY = 30;
   localparam int COUNT_W = 24;
 
-  // Pipeline stage plan, in clocks after the intake register (cycle 0)
+  // Pipeline stage plan, in clocks after the intake register (cycle 0). Some
+  // entries only document the plan, so unused ones are not lint errors.
+  // verilator lint_off UNUSEDPARAM
   localparam int STG_ROOT_ACC = 0;
   localparam int STG_HOST_ACC = 1;
   localparam int STG_ACL_ACC = 1;
@@ -79,6 +81,8 @@ package brl_pkg;
   localparam int QUARANTINE_CLOCKS = PIPE_DEPTH + 2;
   localparam int BUBBLE_PERIOD = 32;
   localparam int ACL_DRAIN_CLOCKS = 6;
+
+  // verilator lint_on UNUSEDPARAM
 
   function automatic int stg_level_acc(input int level);
     return STG_LVL0_ACC + 2 * level;
@@ -310,33 +314,76 @@ package brl_pkg;
 
   typedef logic [ALLOC_BANKS-1:0][COUNT_W-1:0] alloc_free_words_t;
 
-  // Fixed hashes. Each is a CRC, so it maps to an XOR tree per output bit.
+  // Fixed hashes. Each is a CRC-16 of the key, reduced to the table's index
+  // width. We precompute the CRC as a constant XOR matrix at elaboration, so
+  // every output bit is one XOR tree and simulation stays fast.
+  localparam int ACL_KEY_W = $bits(acl_key_t);
+  localparam int HOST_KEY_W = VRF_W + ADDR_W;
+  localparam logic [15:0] HASH_POLY[2] = '{16'h1021, 16'h8005};
+  localparam logic [15:0] HASH_SEED[2] = '{16'h1D0F, 16'hFFFF};
+
+  typedef logic [15:0][ACL_KEY_W-1:0] acl_hash_matrix_t;
+  typedef logic [15:0][HOST_KEY_W-1:0] host_hash_matrix_t;
+
   function automatic logic [15:0] crc16_step(input logic [15:0] crc, input logic bit_in,
                                              input logic [15:0] poly);
     return {crc[14:0], 1'b0} ^ ((crc[15] ^ bit_in) ? poly : 16'h0000);
   endfunction
 
-  function automatic logic [ACL_AW-1:0] acl_hash(input acl_key_t key, input logic way);
+  function automatic logic [15:0] acl_crc(input logic [ACL_KEY_W-1:0] bits, input logic way);
     logic [15:0] crc;
-    logic [$bits(acl_key_t)-1:0] bits;
-    bits = key;
-    crc  = way ? 16'hFFFF : 16'h1D0F;
-    for (int i = 0; i < $bits(acl_key_t); i++) begin
-      crc = crc16_step(crc, bits[i], way ? 16'h8005 : 16'h1021);
+    crc = HASH_SEED[way];
+    for (int i = 0; i < ACL_KEY_W; i++) crc = crc16_step(crc, bits[i], HASH_POLY[way]);
+    return crc;
+  endfunction
+
+  function automatic logic [15:0] host_crc(input logic [HOST_KEY_W-1:0] bits, input logic way);
+    logic [15:0] crc;
+    crc = HASH_SEED[way];
+    for (int i = 0; i < HOST_KEY_W; i++) crc = crc16_step(crc, bits[i], HASH_POLY[way]);
+    return crc;
+  endfunction
+
+  function automatic acl_hash_matrix_t acl_hash_matrix(input logic way);
+    acl_hash_matrix_t m;
+    logic [15:0] column;
+    for (int i = 0; i < ACL_KEY_W; i++) begin
+      column = acl_crc(ACL_KEY_W'(1) << i, way) ^ acl_crc('0, way);
+      for (int j = 0; j < 16; j++) m[j][i] = column[j];
     end
-    return crc[ACL_AW-1:0];
+    return m;
+  endfunction
+
+  function automatic host_hash_matrix_t host_hash_matrix(input logic way);
+    host_hash_matrix_t m;
+    logic [15:0] column;
+    for (int i = 0; i < HOST_KEY_W; i++) begin
+      column = host_crc(HOST_KEY_W'(1) << i, way) ^ host_crc('0, way);
+      for (int j = 0; j < 16; j++) m[j][i] = column[j];
+    end
+    return m;
+  endfunction
+
+  localparam acl_hash_matrix_t ACL_HASH_MATRIX[2] = '{acl_hash_matrix(1'b0), acl_hash_matrix(1'b1)};
+  localparam logic [15:0] ACL_HASH_BASE[2] = '{acl_crc('0, 1'b0), acl_crc('0, 1'b1)};
+  localparam host_hash_matrix_t HOST_HASH_MATRIX[2] = '{host_hash_matrix(1'b0), host_hash_matrix(1'b1)};
+  localparam logic [15:0] HOST_HASH_BASE[2] = '{host_crc('0, 1'b0), host_crc('0, 1'b1)};
+
+  function automatic logic [ACL_AW-1:0] acl_hash(input acl_key_t key, input logic way);
+    logic [ACL_AW-1:0] index;
+    for (int j = 0; j < ACL_AW; j++) begin
+      index[j] = ^(key & ACL_HASH_MATRIX[way][j]) ^ ACL_HASH_BASE[way][j];
+    end
+    return index;
   endfunction
 
   function automatic logic [HOST_AW-1:0] host_hash(input logic [VRF_W-1:0] vrf,
                                                    input logic [ADDR_W-1:0] addr, input logic way);
-    logic [15:0] crc;
-    logic [VRF_W+ADDR_W-1:0] bits;
-    bits = {vrf, addr};
-    crc  = way ? 16'hFFFF : 16'h1D0F;
-    for (int i = 0; i < VRF_W + ADDR_W; i++) begin
-      crc = crc16_step(crc, bits[i], way ? 16'h8005 : 16'h1021);
+    logic [HOST_AW-1:0] index;
+    for (int j = 0; j < HOST_AW; j++) begin
+      index[j] = ^({vrf, addr} & HOST_HASH_MATRIX[way][j]) ^ HOST_HASH_BASE[way][j];
     end
-    return crc[HOST_AW-1:0];
+    return index;
   endfunction
 
   // Key bits kept by a tuple mask

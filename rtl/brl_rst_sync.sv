@@ -5,16 +5,19 @@ module brl_rst_sync (
     output logic rst_sync_n
 );
 
-  logic [1:0] sync_q;
+  logic first_q;
+  logic second_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sync_q <= '0;
+      first_q  <= 1'b0;
+      second_q <= 1'b0;
     end else begin
-      sync_q <= {sync_q[0], 1'b1};
+      first_q  <= 1'b1;
+      second_q <= first_q;
     end
   end
 
-  assign rst_sync_n = sync_q[1];
+  assign rst_sync_n = second_q;
 
 endmodule

@@ -8,8 +8,13 @@ rtl/brl_slot_arb.sv
 rtl/brl_lpm_level.sv
 rtl/brl_lpm_pipe.sv
 rtl/brl_acl_probe.sv
+rtl/brl_lpm_plan.sv
+rtl/brl_lpm_copy.sv
+rtl/brl_lpm_host.sv
 rtl/brl_lpm_upd.sv
+rtl/brl_alloc_bank.sv
 rtl/brl_alloc.sv
+rtl/brl_acl_clean.sv
 rtl/brl_acl_upd.sv
 rtl/brl_cmd.sv
 rtl/brl_top.sv

@@ -1,0 +1,104 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had only the
+requirements and the architecture, and a second time later from the plan and
+the requirements alone. They worked concrete cases through the plan and
+reported the faults they could show. The table keeps each fault, how the design
+answers it, and the test or run that covers it. Test names are top-level tests
+(``make test``, selected by ``+TEST=``), unit testbenches (``unit_<name>``) or
+make targets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 1
+     - An IPv6 ACL stage add carries about 403 bits of key, mask, priority,
+       rule index, action, tuple, tag and opcode, which do not fit in three
+       128-bit beats, so every such add would be rejected or truncated.
+     - high
+     - The opcode fixes the beat count, and ACL stage add and delete take
+       four beats.
+     - ``acl_basic`` (IPv6 rule with every field at its widest),
+       ``cmd_errors`` (one beat short and one long per opcode)
+   * - 2
+     - Result arrays started on word boundaries, so a node with one prefix
+       used a whole four-slot word. 65,536 IPv6 /48s alone in their nodes take
+       half the result words, and 256K IPv4 prefixes no longer fit.
+     - high
+     - Result pointers address slots, arrays start in any lane, and the four
+       lanes are separate RAMs with their own write enables.
+     - ``unit_pipe`` (lookups across lanes), ``route_random``; the large-build
+       capacity fill is listed under known issues until it has run
+   * - 3
+     - Two-way cuckoo tables with two-entry buckets stop near 90% load and
+       four-entry buckets near 98%, so 16K rules in 16 x 1,024 slots and 64K
+       host routes in 64K slots can never be reached.
+     - high
+     - Tuples and host ways have twice the rated slots, so the rated capacity
+       is 50% load.
+     - ``acl_fill`` at rated capacity; the large-build fills are listed under
+       known issues until they have run
+   * - 4
+     - A delete that shrinks an array needs a new block. With the last free
+       block just taken and in quarantine, or with free space fragmented, the
+       delete returned table full, and every later delete did too.
+     - high
+     - An allocation waits for its bank's quarantine before answering
+       out-of-memory, and every bank keeps a delete reserve of one block per
+       size that only deletes use and that the delete's own freed array
+       refills. Deletes never fail for memory.
+     - ``unit_lpm_upd`` (fill to out-of-memory, then delete everything;
+       back-to-back deletes of one reserve size)
+   * - 5
+     - Cleanup after a commit visited only buckets, so a rule placed in the
+       stash stayed live in one version, vanished at the next commit and was
+       freed, and stash entries deleted in staging were never freed.
+     - high
+     - Every commit also cleans every stash entry of every tuple, in one
+       clock because the stash is in flops.
+     - ``unit_acl_upd`` (stash rule across two unrelated commits, stash rule
+       deleted and its slot reused)
+   * - 6
+     - Quarantine and completion were counted from the clock a commit was
+       issued. A commit can wait up to 31 clocks for a slot, so a lookup that
+       read the old parent could read a released array, and a lookup after
+       the completion could still see the old table.
+     - high
+     - The arbiter's grant of a write is its performed strobe. Quarantine and
+       the completion start from the clock the commit is performed.
+     - ``route_grow_race`` and ``route_random`` at full lookup load, the
+       bound checker of the route engine
+   * - 7
+     - The small build comes to about 60K cells, above what the flow routes
+       comfortably.
+     - medium
+     - The budget is stated, and result FIFO and delay lines stay small.
+     - ``make synth BUILD=small`` cell count per unit
+   * - 8
+     - Free blocks never merge. A route flapping in one node takes a two-slot
+       array from bump space and leaves a one-slot block each time, so after
+       about 16,000 flaps no two-slot block is left. Adding /24s to 16,384
+       nodes in rotation on the large build likewise strands about 460K slots
+       in small blocks and fills the table near 123K routes.
+     - high
+     - The delete reserve is refilled from its own size's free list before a
+       freed array is split, which keeps a flapping route's arrays whole.
+       Merging of adjacent free blocks is not built, so loading in rotated
+       order still strands space.
+     - ``route_flap`` (known issue until run); rotated fill listed under
+       known issues
+   * - 9
+     - An IPv4 lookup normalized to bits [127:96] can equal an IPv6 host
+       route's address in the same VRF, and the host ways compared only VRF
+       and address, so the lookup returned the host route with length 128.
+     - high
+     - A host-way hit counts only for IPv6 lookups, and IPv4 lookups do not
+       read the host ways.
+     - ``v4_v6_host_alias``, ``unit_pipe``
