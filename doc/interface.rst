@@ -337,7 +337,10 @@ any address answer OKAY, and addresses not listed read zero. Writes answer
 OKAY to ``CONTROL`` and SLVERR to every other address, and then change nothing.
 Write and read transactions are handled one at a time. ``wstrb`` bytes that are
 0 leave the byte unchanged. Counters are 32 bits, wrap, and count from reset or
-from the last counter clear.
+from the last counter clear. An event in the clock of a counter clear is not
+counted. The ``CPL_*`` counters and ``LAST_ERROR`` change when a completion is
+transferred on the completion port, and ``MALFORMED`` a clock or more after the
+bad packet's last beat. ``LAST_ERROR`` is cleared only by reset.
 
 =========  =================  =====  ===========================================
 Address    Name               Type   Contents
@@ -390,8 +393,7 @@ ACL, the counters, the ``CONTROL`` register and the active ACL version.
 After ``rst_n`` rises, the block spends a few clocks in its reset synchronizer
 and then clears its tables, which takes about one clock per host bucket
 (1,024 clocks in the small build, 16,384 in the large). During this time
-``req_ready`` and ``cmd_tready`` are low. The AXI4-Lite port is held in reset
-for two clocks after ``rst_n`` rises and then answers, so a transfer presented
-in the first clock after reset is accepted a few clocks later and completes
-normally. ``STATUS`` bit 0 shows when initialization is done. From the clock
+``req_ready`` and ``cmd_tready`` are low. The AXI4-Lite port accepts transfers
+from the third clock after ``rst_n`` rises, so a transfer presented in the
+first clock after reset is accepted a few clocks later and completes normally. ``STATUS`` bit 0 shows when initialization is done. From the clock
 ``STATUS`` bit 0 reads 1, commands and lookups are accepted.

@@ -1,0 +1,745 @@
+// Command path and register block. We gather the beats of a command packet
+// into field registers, check and normalize the finished packet, and hand it to
+// the route or ACL engine queue while an order FIFO records who owns it. The
+// head of the order FIFO decides which engine's completion is taken next, so
+// the engines run in parallel and completions still leave in command order.
+module brl_cmd
+  import brl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input  logic         cmd_tvalid,
+    output logic         cmd_tready,
+    input  logic [127:0] cmd_tdata,
+    input  logic         cmd_tlast,
+
+    output logic        cpl_tvalid,
+    input  logic        cpl_tready,
+    output logic [63:0] cpl_tdata,
+    output logic        cpl_tlast,
+
+    // Registers are word aligned, so the byte offset is ignored. CONTROL is the
+    // only writable register and has bits in the two lower bytes alone.
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic        axil_awvalid,
+    output logic        axil_awready,
+    input  logic [11:0] axil_awaddr,
+    input  logic        axil_wvalid,
+    output logic        axil_wready,
+    input  logic [31:0] axil_wdata,
+    input  logic [ 3:0] axil_wstrb,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic        axil_bvalid,
+    input  logic        axil_bready,
+    output logic [ 1:0] axil_bresp,
+    input  logic        axil_arvalid,
+    output logic        axil_arready,
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic [11:0] axil_araddr,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic        axil_rvalid,
+    input  logic        axil_rready,
+    output logic [31:0] axil_rdata,
+    output logic [ 1:0] axil_rresp,
+
+    output logic       cmd_lpmupd_valid,
+    output route_cmd_t cmd_lpmupd_cmd,
+    input  logic       lpmupd_cmd_ready,
+    input  logic       lpmupd_cmd_done_valid,
+    input  status_e    lpmupd_cmd_done_status,
+    output logic       cmd_lpmupd_done_ready,
+
+    output logic     cmd_aclupd_valid,
+    output acl_cmd_t cmd_aclupd_cmd,
+    input  logic     aclupd_cmd_ready,
+    input  logic     aclupd_cmd_done_valid,
+    input  status_e  aclupd_cmd_done_status,
+    output logic     cmd_aclupd_done_ready,
+
+    input logic init_done,
+    input logic key_cmd_lookup_strobe,
+    input logic key_cmd_walk_strobe,
+    input logic arb_cmd_bubble_strobe,
+    input logic lpmupd_busy,
+    input logic aclupd_busy,
+    input logic aclupd_cleanup,
+    input logic aclupd_version,
+
+    input lpm_stats_t        lpmupd_cmd_stats,
+    input acl_stats_t        aclupd_cmd_stats,
+    input alloc_free_words_t alloc_cmd_free_words,
+
+    output logic [ACTION_W-1:0] cmd_default_action
+);
+
+  localparam int ROUTE_QUEUE_DEPTH = 4;
+  localparam int ACL_QUEUE_DEPTH = 4;
+  localparam int ORDER_DEPTH = 16;
+  localparam int CPL_DEPTH = 2;
+  localparam int BEAT_W = 3;
+  localparam int ORDER_CW = $clog2(ORDER_DEPTH + 1);
+  localparam int CPL_CW = $clog2(CPL_DEPTH + 1);
+  localparam int ROUTE_CW = $clog2(ROUTE_QUEUE_DEPTH + 1);
+  localparam int ACL_CW = $clog2(ACL_QUEUE_DEPTH + 1);
+
+  // A packet that runs past four beats parks its count here until TLAST
+  localparam logic [BEAT_W-1:0] BEAT_COUNT_MAX = 3'd4;
+
+  localparam logic [LEN_W-1:0] V4_MAX_LEN = 8'd32;
+  localparam logic [LEN_W-1:0] V6_TRIE_MAX_LEN = 8'd64;
+  localparam logic [LEN_W-1:0] V6_MAX_LEN = 8'd128;
+  localparam logic [4:0] PORT_MAX_LEN = 5'd16;
+  localparam logic [VRF_W:0] VRF_LIMIT = (VRF_W + 1)'(NUM_VRF);
+  localparam logic [TUPLE_W:0] TUPLE_LIMIT = (TUPLE_W + 1)'(NUM_TUPLES);
+
+  // Register map
+  localparam int REG_AW = 10;
+  localparam logic [REG_AW-1:0] REG_ID = 10'h000;
+  localparam logic [REG_AW-1:0] REG_VERSION = 10'h001;
+  localparam logic [REG_AW-1:0] REG_BUILD0 = 10'h002;
+  localparam logic [REG_AW-1:0] REG_BUILD1 = 10'h003;
+  localparam logic [REG_AW-1:0] REG_STATUS = 10'h004;
+  localparam logic [REG_AW-1:0] REG_CONTROL = 10'h005;
+  localparam logic [REG_AW-1:0] REG_COUNTERS = 10'h008;
+  localparam logic [REG_AW-1:0] REG_ROUTES_V4 = 10'h014;
+  localparam logic [REG_AW-1:0] REG_ROUTES_V6 = 10'h015;
+  localparam logic [REG_AW-1:0] REG_HOST_ROUTES = 10'h016;
+  localparam logic [REG_AW-1:0] REG_ACL_V0 = 10'h017;
+  localparam logic [REG_AW-1:0] REG_ACL_V1 = 10'h018;
+  localparam logic [REG_AW-1:0] REG_LAST_ERROR = 10'h019;
+  localparam logic [REG_AW-1:0] REG_FREE_WORDS = 10'h040;
+
+  localparam logic [31:0] ID_VALUE = 32'h4252_4C4D;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+
+  typedef enum int {
+    CNT_LOOKUPS,
+    CNT_WALKS,
+    CNT_BUBBLES,
+    CNT_MALFORMED,
+    CNT_CPL_OK,
+    CNT_CPL_FULL,
+    CNT_CPL_NOTFOUND,
+    CNT_CPL_DUPLICATE,
+    CNT_CPL_INVALID,
+    NUM_COUNTERS
+  } counter_e;
+
+  // Beat layouts
+  typedef struct packed {
+    logic [25:0]         reserved_top;
+    logic [5:0]          dscp;
+    logic [7:0]          proto;
+    logic [3:0]          reserved_arg;
+    logic [19:0]         arg;
+    logic [15:0]         prio;
+    logic [6:0]          reserved_fam;
+    logic                fam;
+    logic [VRF_W-1:0]    vrf;
+    logic [TUPLE_W-1:0]  tuple;
+    logic [TAG_W-1:0]    tag;
+    logic [OPCODE_W-1:0] opcode;
+  } beat0_t;
+
+  typedef struct packed {
+    logic [60:0] reserved_top;
+    logic        dscp_exact;
+    logic        proto_exact;
+    logic        vrf_exact;
+    logic [2:0]  reserved_dport;
+    logic [4:0]  dport_len;
+    logic [2:0]  reserved_sport;
+    logic [4:0]  sport_len;
+    logic [7:0]  dst_len;
+    logic [7:0]  src_len;
+    logic [15:0] dport;
+    logic [15:0] sport;
+  } beat3_t;
+
+  // Packet fields kept until dispatch
+  typedef struct packed {
+    logic [OPCODE_W-1:0] opcode;
+    logic [TAG_W-1:0]    tag;
+    logic [TUPLE_W-1:0]  tuple;
+    logic [VRF_W-1:0]    vrf;
+    logic                fam;
+    logic [15:0]         prio;
+    logic [19:0]         arg;
+    logic [7:0]          proto;
+    logic [5:0]          dscp;
+  } head_t;
+
+  typedef struct packed {
+    logic [15:0] sport;
+    logic [15:0] dport;
+    logic [7:0]  src_len;
+    logic [7:0]  dst_len;
+    logic [4:0]  sport_len;
+    logic [4:0]  dport_len;
+    logic        vrf_exact;
+    logic        proto_exact;
+    logic        dscp_exact;
+  } tail_t;
+
+  typedef enum logic [1:0] {
+    OWNER_INVALID = 2'd0,
+    OWNER_ROUTE   = 2'd1,
+    OWNER_ACL     = 2'd2
+  } owner_e;
+
+  typedef struct packed {
+    owner_e              owner;
+    logic [OPCODE_W-1:0] opcode;
+    logic [TAG_W-1:0]    tag;
+  } order_entry_t;
+
+  typedef struct packed {
+    status_e             status;
+    logic [OPCODE_W-1:0] opcode;
+    logic [TAG_W-1:0]    tag;
+  } cpl_entry_t;
+
+  function automatic logic [BEAT_W-1:0] beats_for(input logic [OPCODE_W-1:0] opcode);
+    unique case (opcode)
+      OP_ROUTE_ADD, OP_ROUTE_DEL: return 3'd2;
+      OP_ACL_ADD, OP_ACL_DEL: return 3'd4;
+      OP_ACL_COMMIT: return 3'd1;
+      default: return 3'd0;
+    endcase
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] normalize(input logic fam, input logic [ADDR_W-1:0] addr);
+    return (fam == FAM_V4) ? {addr[31:0], 96'b0} : addr;
+  endfunction
+
+  logic                            run_q;
+  logic                            axil_run_q;
+
+  // Framing
+  // verilator lint_off UNUSEDSIGNAL
+  // Reserved command bits are ignored.
+  beat0_t                          beat0;
+  beat3_t                          beat3;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                            beat_accept;
+  logic                            first_beat;
+  logic         [    OPCODE_W-1:0] packet_opcode;
+  logic         [      BEAT_W-1:0] packet_beats;
+  logic                            packet_good;
+  logic         [      BEAT_W-1:0] beat_count_q;
+  head_t                           head_q;
+  logic         [      ADDR_W-1:0] beat1_q;
+  logic         [      ADDR_W-1:0] beat2_q;
+  tail_t                           tail_q;
+  logic                            head_route_q;
+  logic                            head_acl_q;
+  logic                            pkt_valid_q;
+  logic                            pkt_bad_q;
+
+  // Decode and dispatch
+  logic                            pkt_route;
+  logic                            pkt_acl;
+  logic                            dispatch;
+  logic                            vrf_ok;
+  logic                            route_len_ok;
+  logic                            tuple_ok;
+  logic                            acl_len_ok;
+  logic                            route_ok;
+  logic                            acl_ok;
+  logic         [       LEN_W-1:0] addr_max_len;
+  logic         [       LEN_W-1:0] route_len;
+  route_cmd_t                      route_cmd;
+  acl_cmd_t                        acl_cmd;
+  order_entry_t                    order_entry;
+
+  // Queues
+  logic                            route_push;
+  logic                            route_pop;
+  logic                            route_empty;
+  logic                            route_full;
+  logic                            acl_push;
+  logic                            acl_pop;
+  logic                            acl_empty;
+  logic                            acl_full;
+  order_entry_t                    order_head;
+  logic                            order_empty;
+  logic                            order_full;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the bound checker reads the queue occupancies.
+  logic         [    ROUTE_CW-1:0] route_count;
+  logic         [      ACL_CW-1:0] acl_count;
+  logic         [    ORDER_CW-1:0] order_count;
+  logic         [      CPL_CW-1:0] cpl_count;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Completion merge
+  logic                            head_invalid;
+  logic                            head_route;
+  logic                            head_acl;
+  logic                            merge;
+  cpl_entry_t                      merge_entry;
+  cpl_entry_t                      cpl_head;
+  logic                            cpl_empty;
+  logic                            cpl_full;
+  logic                            cpl_leave;
+
+  // Registers
+  logic                            aw_held_q;
+  logic         [      REG_AW-1:0] aw_word_q;
+  logic                            w_held_q;
+  logic         [    ACTION_W-1:0] w_action_q;
+  logic                            w_action_en_q;
+  logic                            w_clear_q;
+  logic                            write_go;
+  logic                            write_control;
+  logic                            counter_clear;
+  logic                            bvalid_q;
+  logic         [             1:0] bresp_q;
+  logic                            ar_held_q;
+  logic         [      REG_AW-1:0] ar_word_q;
+  logic                            rvalid_q;
+  logic         [            31:0] rdata_q;
+  logic         [            31:0] read_data;
+  logic         [    ACTION_W-1:0] default_action_q;
+  logic         [NUM_COUNTERS-1:0] counter_inc;
+  logic         [            31:0] counter_q        [NUM_COUNTERS];
+  cpl_entry_t                      last_error_q;
+
+  // Run flags
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q      <= 1'b0;
+      axil_run_q <= 1'b0;
+    end else begin
+      run_q      <= init_done;
+      axil_run_q <= 1'b1;
+    end
+  end
+
+  // Framing
+  assign beat0 = cmd_tdata;
+  assign beat3 = cmd_tdata;
+  assign cmd_tready = run_q & (~pkt_valid_q | dispatch);
+  assign beat_accept = cmd_tvalid & cmd_tready;
+  assign first_beat = beat_count_q == '0;
+  assign packet_opcode = first_beat ? beat0.opcode : head_q.opcode;
+  assign packet_beats = beats_for(packet_opcode);
+  assign packet_good = (packet_beats != '0) && (beat_count_q + 1'b1 == packet_beats);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_count_q <= '0;
+      pkt_valid_q  <= 1'b0;
+      pkt_bad_q    <= 1'b0;
+      head_route_q <= 1'b0;
+      head_acl_q   <= 1'b0;
+    end else begin
+      if (beat_accept) begin
+        if (cmd_tlast) begin
+          beat_count_q <= '0;
+        end else if (beat_count_q != BEAT_COUNT_MAX) begin
+          beat_count_q <= beat_count_q + 1'b1;
+        end
+      end
+
+      if (beat_accept && cmd_tlast) begin
+        pkt_valid_q <= 1'b1;
+        pkt_bad_q   <= ~packet_good;
+      end else if (dispatch) begin
+        pkt_valid_q <= 1'b0;
+      end
+
+      if (beat_accept && first_beat) begin
+        head_route_q <= (beat0.opcode == OP_ROUTE_ADD) || (beat0.opcode == OP_ROUTE_DEL);
+        head_acl_q   <= (beat0.opcode == OP_ACL_ADD) || (beat0.opcode == OP_ACL_DEL)
+            || (beat0.opcode == OP_ACL_COMMIT);
+      end
+    end
+  end
+
+  // Field capture
+  always_ff @(posedge clk) begin
+    if (beat_accept && first_beat) begin
+      head_q.opcode <= beat0.opcode;
+      head_q.tag    <= beat0.tag;
+      head_q.tuple  <= beat0.tuple;
+      head_q.vrf    <= beat0.vrf;
+      head_q.fam    <= beat0.fam;
+      head_q.prio   <= beat0.prio;
+      head_q.arg    <= beat0.arg;
+      head_q.proto  <= beat0.proto;
+      head_q.dscp   <= beat0.dscp;
+    end
+
+    if (beat_accept && beat_count_q == 3'd1) begin
+      beat1_q <= cmd_tdata;
+    end
+
+    if (beat_accept && beat_count_q == 3'd2) begin
+      beat2_q <= cmd_tdata;
+    end
+
+    if (beat_accept && beat_count_q == 3'd3) begin
+      tail_q.sport       <= beat3.sport;
+      tail_q.dport       <= beat3.dport;
+      tail_q.src_len     <= beat3.src_len;
+      tail_q.dst_len     <= beat3.dst_len;
+      tail_q.sport_len   <= beat3.sport_len;
+      tail_q.dport_len   <= beat3.dport_len;
+      tail_q.vrf_exact   <= beat3.vrf_exact;
+      tail_q.proto_exact <= beat3.proto_exact;
+      tail_q.dscp_exact  <= beat3.dscp_exact;
+    end
+  end
+
+  // Argument checks
+  assign vrf_ok = {1'b0, head_q.vrf} < VRF_LIMIT;
+  assign tuple_ok = {1'b0, head_q.tuple} < TUPLE_LIMIT;
+  assign addr_max_len = (head_q.fam == FAM_V4) ? V4_MAX_LEN : V6_MAX_LEN;
+
+  // Route commands carry their length in the low byte of the priority field
+  assign route_len = head_q.prio[LEN_W-1:0];
+
+  always_comb begin
+    if (head_q.fam == FAM_V4) begin
+      route_len_ok = route_len <= V4_MAX_LEN;
+    end else begin
+      route_len_ok = (route_len <= V6_TRIE_MAX_LEN) || (route_len == V6_MAX_LEN);
+    end
+  end
+
+  assign acl_len_ok = (tail_q.src_len <= addr_max_len) && (tail_q.dst_len <= addr_max_len)
+      && (tail_q.sport_len <= PORT_MAX_LEN) && (tail_q.dport_len <= PORT_MAX_LEN);
+
+  assign pkt_route = head_route_q & ~pkt_bad_q;
+  assign pkt_acl = head_acl_q & ~pkt_bad_q;
+  assign route_ok = pkt_route & vrf_ok & route_len_ok;
+  assign acl_ok = pkt_acl & ((head_q.opcode == OP_ACL_COMMIT) | (vrf_ok & tuple_ok & acl_len_ok));
+
+  // Route command
+  always_comb begin
+    route_cmd.del = head_q.opcode == OP_ROUTE_DEL;
+    route_cmd.vrf = head_q.vrf;
+    route_cmd.fam = head_q.fam;
+    route_cmd.len = route_len;
+    route_cmd.pfx = normalize(head_q.fam, beat1_q) & prefix_mask128(route_len);
+    route_cmd.nh  = route_cmd.del ? '0 : head_q.arg;
+  end
+
+  // ACL command
+  always_comb begin
+    acl_cmd = '0;
+    unique case (head_q.opcode)
+      OP_ACL_ADD: acl_cmd.op = ACL_OP_ADD;
+      OP_ACL_DEL: acl_cmd.op = ACL_OP_DEL;
+      default: acl_cmd.op = ACL_OP_COMMIT;
+    endcase
+
+    if (acl_cmd.op != ACL_OP_COMMIT) begin
+      acl_cmd.tuple            = head_q.tuple;
+      acl_cmd.key.vrf          = head_q.vrf;
+      acl_cmd.key.fam          = head_q.fam;
+      acl_cmd.key.src          = normalize(head_q.fam, beat1_q);
+      acl_cmd.key.dst          = normalize(head_q.fam, beat2_q);
+      acl_cmd.key.sport        = tail_q.sport;
+      acl_cmd.key.dport        = tail_q.dport;
+      acl_cmd.key.proto        = head_q.proto;
+      acl_cmd.key.dscp         = head_q.dscp;
+      acl_cmd.mask.vrf_exact   = tail_q.vrf_exact;
+      acl_cmd.mask.src_len     = tail_q.src_len;
+      acl_cmd.mask.dst_len     = tail_q.dst_len;
+      acl_cmd.mask.sport_len   = tail_q.sport_len;
+      acl_cmd.mask.dport_len   = tail_q.dport_len;
+      acl_cmd.mask.proto_exact = tail_q.proto_exact;
+      acl_cmd.mask.dscp_exact  = tail_q.dscp_exact;
+    end
+
+    if (acl_cmd.op == ACL_OP_ADD) begin
+      acl_cmd.prio   = head_q.prio;
+      acl_cmd.rule   = head_q.arg[RULE_W-1:0];
+      acl_cmd.action = head_q.arg[RULE_W+:ACTION_W];
+    end
+  end
+
+  // Dispatch
+  // Room is judged by the opcode alone, so an invalid route or ACL command
+  // may wait for its engine queue. This keeps the checks off the ready path.
+  assign dispatch   = pkt_valid_q & ~order_full & ~(pkt_route & route_full) & ~(pkt_acl & acl_full);
+  assign route_push = dispatch & route_ok;
+  assign acl_push   = dispatch & acl_ok;
+
+  always_comb begin
+    order_entry.opcode = head_q.opcode;
+    order_entry.tag    = head_q.tag;
+    if (route_ok) begin
+      order_entry.owner = OWNER_ROUTE;
+    end else if (acl_ok) begin
+      order_entry.owner = OWNER_ACL;
+    end else begin
+      order_entry.owner = OWNER_INVALID;
+    end
+  end
+
+  // Engine queues
+  assign route_pop = cmd_lpmupd_valid & lpmupd_cmd_ready;
+  assign acl_pop = cmd_aclupd_valid & aclupd_cmd_ready;
+  assign cmd_lpmupd_valid = ~route_empty;
+  assign cmd_aclupd_valid = ~acl_empty;
+
+  brl_fifo #(
+      .WIDTH($bits(route_cmd_t)),
+      .DEPTH(ROUTE_QUEUE_DEPTH)
+  ) u_route_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (route_push),
+      .push_data(route_cmd),
+      .pop      (route_pop),
+      .pop_data (cmd_lpmupd_cmd),
+      .empty    (route_empty),
+      .full     (route_full),
+      .count    (route_count)
+  );
+
+  brl_fifo #(
+      .WIDTH($bits(acl_cmd_t)),
+      .DEPTH(ACL_QUEUE_DEPTH)
+  ) u_acl_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (acl_push),
+      .push_data(acl_cmd),
+      .pop      (acl_pop),
+      .pop_data (cmd_aclupd_cmd),
+      .empty    (acl_empty),
+      .full     (acl_full),
+      .count    (acl_count)
+  );
+
+  brl_fifo #(
+      .WIDTH($bits(order_entry_t)),
+      .DEPTH(ORDER_DEPTH)
+  ) u_order_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (dispatch),
+      .push_data(order_entry),
+      .pop      (merge),
+      .pop_data (order_head),
+      .empty    (order_empty),
+      .full     (order_full),
+      .count    (order_count)
+  );
+
+  // Completion merge
+  assign head_invalid = ~order_empty & (order_head.owner == OWNER_INVALID);
+  assign head_route = ~order_empty & (order_head.owner == OWNER_ROUTE);
+  assign head_acl = ~order_empty & (order_head.owner == OWNER_ACL);
+  assign cmd_lpmupd_done_ready = head_route & ~cpl_full;
+  assign cmd_aclupd_done_ready = head_acl & ~cpl_full;
+  assign merge = ~cpl_full & (head_invalid | (head_route & lpmupd_cmd_done_valid)
+      | (head_acl & aclupd_cmd_done_valid));
+
+  always_comb begin
+    merge_entry.opcode = order_head.opcode;
+    merge_entry.tag    = order_head.tag;
+    if (head_route) begin
+      merge_entry.status = lpmupd_cmd_done_status;
+    end else if (head_acl) begin
+      merge_entry.status = aclupd_cmd_done_status;
+    end else begin
+      merge_entry.status = STATUS_INVALID;
+    end
+  end
+
+  brl_fifo #(
+      .WIDTH($bits(cpl_entry_t)),
+      .DEPTH(CPL_DEPTH)
+  ) u_cpl_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (merge),
+      .push_data(merge_entry),
+      .pop      (cpl_leave),
+      .pop_data (cpl_head),
+      .empty    (cpl_empty),
+      .full     (cpl_full),
+      .count    (cpl_count)
+  );
+
+  assign cpl_tvalid = ~cpl_empty;
+  assign cpl_tdata = {36'b0, cpl_head};
+  assign cpl_tlast = 1'b1;
+  assign cpl_leave = cpl_tvalid & cpl_tready;
+
+  // AXI4-Lite write
+  assign axil_awready = axil_run_q & ~aw_held_q & ~bvalid_q;
+  assign axil_wready = axil_run_q & ~w_held_q & ~bvalid_q;
+  assign axil_bvalid = bvalid_q;
+  assign axil_bresp = bresp_q;
+  assign write_go = aw_held_q & w_held_q;
+  assign write_control = write_go & (aw_word_q == REG_CONTROL);
+  assign counter_clear = write_control & w_clear_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_held_q <= 1'b0;
+      w_held_q  <= 1'b0;
+      bvalid_q  <= 1'b0;
+      bresp_q   <= RESP_OKAY;
+    end else begin
+      if (axil_awvalid && axil_awready) begin
+        aw_held_q <= 1'b1;
+      end else if (write_go) begin
+        aw_held_q <= 1'b0;
+      end
+
+      if (axil_wvalid && axil_wready) begin
+        w_held_q <= 1'b1;
+      end else if (write_go) begin
+        w_held_q <= 1'b0;
+      end
+
+      if (write_go) begin
+        bvalid_q <= 1'b1;
+        bresp_q  <= write_control ? RESP_OKAY : RESP_SLVERR;
+      end else if (axil_bready) begin
+        bvalid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (axil_awvalid && axil_awready) begin
+      aw_word_q <= axil_awaddr[11:2];
+    end
+
+    if (axil_wvalid && axil_wready) begin
+      w_action_q    <= axil_wdata[ACTION_W-1:0];
+      w_action_en_q <= axil_wstrb[0];
+      w_clear_q     <= axil_wstrb[1] & axil_wdata[8];
+    end
+  end
+
+  // Control register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      default_action_q <= '0;
+    end else if (write_control && w_action_en_q) begin
+      default_action_q <= w_action_q;
+    end
+  end
+
+  assign cmd_default_action = default_action_q;
+
+  // Event counters
+  // A counter clear wins over an event in the same clock, which is then lost.
+  always_comb begin
+    counter_inc                    = '0;
+    counter_inc[CNT_LOOKUPS]       = key_cmd_lookup_strobe;
+    counter_inc[CNT_WALKS]         = key_cmd_walk_strobe;
+    counter_inc[CNT_BUBBLES]       = arb_cmd_bubble_strobe;
+    counter_inc[CNT_MALFORMED]     = dispatch & pkt_bad_q;
+    counter_inc[CNT_CPL_OK]        = cpl_leave & (cpl_head.status == STATUS_OK);
+    counter_inc[CNT_CPL_FULL]      = cpl_leave & (cpl_head.status == STATUS_TABLE_FULL);
+    counter_inc[CNT_CPL_NOTFOUND]  = cpl_leave & (cpl_head.status == STATUS_NOT_FOUND);
+    counter_inc[CNT_CPL_DUPLICATE] = cpl_leave & (cpl_head.status == STATUS_DUPLICATE);
+    counter_inc[CNT_CPL_INVALID]   = cpl_leave & (cpl_head.status == STATUS_INVALID);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < NUM_COUNTERS; i++) begin
+        counter_q[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < NUM_COUNTERS; i++) begin
+        if (counter_clear) begin
+          counter_q[i] <= '0;
+        end else if (counter_inc[i]) begin
+          counter_q[i] <= counter_q[i] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_error_q <= '0;
+    end else if (cpl_leave && cpl_head.status != STATUS_OK) begin
+      last_error_q <= cpl_head;
+    end
+  end
+
+  // AXI4-Lite read
+  assign axil_arready = axil_run_q & ~ar_held_q & ~rvalid_q;
+  assign axil_rvalid  = rvalid_q;
+  assign axil_rdata   = rdata_q;
+  assign axil_rresp   = RESP_OKAY;
+
+  always_comb begin
+    read_data = '0;
+    unique case (ar_word_q)
+      REG_ID: read_data = ID_VALUE;
+      REG_VERSION: read_data = VERSION_VALUE;
+      REG_BUILD0: read_data = {7'b0, BUILD_LARGE, 8'(NUM_TUPLES), 16'(NUM_VRF)};
+      REG_BUILD1: read_data = {8'(RES_AW), 8'(ACL_AW), 8'(HOST_AW), 8'(LOOKUP_LATENCY)};
+      REG_STATUS: begin
+        read_data = {27'b0, aclupd_cleanup, aclupd_version, aclupd_busy, lpmupd_busy, run_q};
+      end
+      REG_CONTROL: read_data = {28'b0, default_action_q};
+      REG_ROUTES_V4: read_data = 32'(lpmupd_cmd_stats.routes_v4);
+      REG_ROUTES_V6: read_data = 32'(lpmupd_cmd_stats.routes_v6);
+      REG_HOST_ROUTES: read_data = 32'(lpmupd_cmd_stats.host_routes);
+      REG_ACL_V0: read_data = 32'(aclupd_cmd_stats.entries_v0);
+      REG_ACL_V1: read_data = 32'(aclupd_cmd_stats.entries_v1);
+      REG_LAST_ERROR: read_data = 32'(last_error_q);
+      default: begin
+        for (int i = 0; i < NUM_COUNTERS; i++) begin
+          if (ar_word_q == REG_COUNTERS + REG_AW'(i)) begin
+            read_data = counter_q[i];
+          end
+        end
+        for (int n = 0; n < ALLOC_BANKS; n++) begin
+          if (ar_word_q == REG_FREE_WORDS + REG_AW'(n)) begin
+            read_data = 32'(alloc_cmd_free_words[n]);
+          end
+        end
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_held_q <= 1'b0;
+      rvalid_q  <= 1'b0;
+    end else begin
+      if (axil_arvalid && axil_arready) begin
+        ar_held_q <= 1'b1;
+      end else if (ar_held_q) begin
+        ar_held_q <= 1'b0;
+      end
+
+      if (ar_held_q) begin
+        rvalid_q <= 1'b1;
+      end else if (axil_rready) begin
+        rvalid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (axil_arvalid && axil_arready) begin
+      ar_word_q <= axil_araddr[11:2];
+    end
+
+    if (ar_held_q) begin
+      rdata_q <= read_data;
+    end
+  end
+
+endmodule
