@@ -1,0 +1,161 @@
+// One tree-bitmap level of the route trie. We read the node word from the
+// level's bank and register it, then search it in the next stage. The longest
+// of the four prefix lengths that the nibble can match gives a result slot, and
+// the external bitmap gives the child's address in the next level's bank.
+module brl_lpm_level
+  import brl_pkg::*;
+#(
+    parameter int LEVEL = 0,
+    localparam int DEPTH = LEVEL_DEPTH[LEVEL],
+    localparam int AW = $clog2(DEPTH)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Lookup access, cycle 2 + 2L
+    input logic                  access_valid,
+    input logic [NODE_PTR_W-1:0] access_ptr,
+
+    // Granted update access
+    input  logic       arb_valid,
+    input  node_acc_t  arb_access,
+    output node_word_t upd_rdata,
+
+    // Search, cycle 4 + 2L
+    input  logic       [           3:0] search_nibble,
+    output logic                        node_valid,
+    output logic       [NODE_PTR_W-1:0] node_ptr,
+    output node_word_t                  node_word,
+    output logic                        match_found,
+    output logic       [RES_SLOT_W-1:0] match_slot,
+    output logic       [     LEN_W-1:0] match_len,
+    output logic                        child_found,
+    output logic       [NODE_PTR_W-1:0] child_ptr
+);
+
+  logic                                   read_valid_q;
+  logic       [NODE_PTR_W-1:0]            read_ptr_q;
+  logic                                   node_valid_q;
+  logic       [NODE_PTR_W-1:0]            node_ptr_q;
+  node_word_t                             node_word_q;
+
+  logic                                   ram_enable;
+  logic                                   ram_write;
+  logic       [        AW-1:0]            ram_addr;
+  node_word_t                             ram_rdata;
+
+  logic       [           3:0][      4:0] candidate_position;
+  logic       [           3:0]            candidate_present;
+  logic       [           3:0][IBM_W-1:0] candidate_below;
+  logic       [           3:0]            longest;
+  logic       [           2:0]            match_depth;
+  logic       [     IBM_W-1:0]            slot_mask;
+  logic       [     EBM_W-1:0]            child_mask;
+
+  // Balanced adder tree, so the count costs log2 adder levels
+  function automatic logic [5:0] count_ones(input logic [31:0] bits);
+    logic [15:0][1:0] sum2;
+    logic [ 7:0][2:0] sum4;
+    logic [ 3:0][3:0] sum8;
+    logic [ 1:0][4:0] sum16;
+    for (int i = 0; i < 16; i++) sum2[i] = {1'b0, bits[2*i]} + {1'b0, bits[2*i+1]};
+    for (int i = 0; i < 8; i++) sum4[i] = {1'b0, sum2[2*i]} + {1'b0, sum2[2*i+1]};
+    for (int i = 0; i < 4; i++) sum8[i] = {1'b0, sum4[2*i]} + {1'b0, sum4[2*i+1]};
+    for (int i = 0; i < 2; i++) sum16[i] = {1'b0, sum8[2*i]} + {1'b0, sum8[2*i+1]};
+    return {1'b0, sum16[0]} + {1'b0, sum16[1]};
+  endfunction
+
+  // Bank port
+  assign ram_enable = access_valid | arb_valid;
+  assign ram_write  = ~access_valid & arb_valid & arb_access.we;
+  assign ram_addr   = access_valid ? access_ptr[AW-1:0] : arb_access.addr[AW-1:0];
+
+  brl_ram_1rw #(
+      .DEPTH(DEPTH),
+      .WIDTH($bits(node_word_t))
+  ) u_bank (
+      .clk  (clk),
+      .en   (ram_enable),
+      .we   (ram_write),
+      .addr (ram_addr),
+      .wdata(arb_access.wdata),
+      .rdata(ram_rdata)
+  );
+
+  assign upd_rdata = ram_rdata;
+
+  // Read and search stages
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_q <= 1'b0;
+      node_valid_q <= 1'b0;
+    end else begin
+      read_valid_q <= access_valid;
+      node_valid_q <= read_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (access_valid) begin
+      read_ptr_q <= access_ptr;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_valid_q) begin
+      node_ptr_q  <= read_ptr_q;
+      node_word_q <= ram_rdata;
+    end
+  end
+
+  assign node_valid = node_valid_q;
+  assign node_ptr   = node_ptr_q;
+  assign node_word  = node_word_q;
+
+  // Candidate prefixes of depth 1 to 4
+  always_comb begin
+    for (int depth = 1; depth <= 4; depth++) begin
+      candidate_position[depth-1] = ibm_pos(3'(depth), search_nibble);
+      candidate_present[depth-1]  = node_word_q.ibm[candidate_position[depth-1]];
+      for (int i = 0; i < IBM_W; i++) begin
+        candidate_below[depth-1][i] = i < int'(candidate_position[depth-1]);
+      end
+    end
+  end
+
+  // Longest match
+  always_comb begin
+    longest[3]  = candidate_present[3];
+    longest[2]  = candidate_present[2] & ~candidate_present[3];
+    longest[1]  = candidate_present[1] & ~|candidate_present[3:2];
+    longest[0]  = candidate_present[0] & ~|candidate_present[3:1];
+
+    slot_mask   = '0;
+    match_depth = 3'd0;
+    for (int depth = 1; depth <= 4; depth++) begin
+      if (longest[depth-1]) begin
+        slot_mask   = slot_mask | candidate_below[depth-1];
+        match_depth = match_depth | 3'(depth);
+      end
+    end
+  end
+
+  assign match_found = node_valid_q & |candidate_present;
+  assign match_len = LEN_W'(4 * LEVEL) + LEN_W'(match_depth);
+  assign match_slot = node_word_q.res_ptr + RES_SLOT_W'(count_ones(
+      32'(node_word_q.ibm & slot_mask)
+  ));
+
+  // Child address
+  always_comb begin
+    for (int i = 0; i < EBM_W; i++) begin
+      child_mask[i] = i < int'(search_nibble);
+    end
+  end
+
+  assign child_found = node_valid_q & node_word_q.ebm[search_nibble];
+  assign child_ptr = node_word_q.child_ptr + NODE_PTR_W'(count_ones(
+      32'(node_word_q.ebm & child_mask)
+  ));
+
+endmodule

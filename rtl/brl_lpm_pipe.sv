@@ -1,0 +1,597 @@
+// Route lookup path. The root entry of the lookup's VRF and family gives the /0
+// and the level-0 node, each of the 16 levels then reads one node and keeps the
+// longer match, and the result bank is read once at the end for the best slot.
+// IPv6 lookups probe both host ways on the side, and a host hit overrides the
+// trie. Walks from brl_lpm_upd ride the same stages and report what they read.
+module brl_lpm_pipe
+  import brl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input intake_t key_pipe_intake,
+
+    // Bank use by lookups and walks in the current cycle
+    output logic                  pipe_arb_root_use,
+    output logic [NUM_LEVELS-1:0] pipe_arb_node_use,
+    output logic                  pipe_arb_res_use,
+    output logic [ HOST_WAYS-1:0] pipe_arb_host_use,
+
+    // Granted update accesses
+    input logic                       arb_pipe_root_valid,
+    input root_acc_t                  arb_pipe_root,
+    input logic      [NUM_LEVELS-1:0] arb_pipe_node_valid,
+    input node_acc_t [NUM_LEVELS-1:0] arb_pipe_node,
+    input logic                       arb_pipe_res_valid,
+    input res_acc_t                   arb_pipe_res,
+    input logic      [ HOST_WAYS-1:0] arb_pipe_host_valid,
+    input host_acc_t [ HOST_WAYS-1:0] arb_pipe_host,
+
+    // Bank read data for the update side
+    output root_entry_t                   pipe_upd_root_rdata,
+    output node_word_t   [NUM_LEVELS-1:0] pipe_upd_node_rdata,
+    output res_word_t                     pipe_upd_res_rdata,
+    output host_bucket_t [ HOST_WAYS-1:0] pipe_upd_host_rdata,
+
+    // Walk reports
+    output logic        pipe_lpmupd_walk_root_valid,
+    output root_entry_t pipe_lpmupd_walk_root,
+    output logic        pipe_lpmupd_walk_node_valid,
+    output walk_node_t  pipe_lpmupd_walk_node,
+    output logic        pipe_lpmupd_walk_host_valid,
+    output walk_host_t  pipe_lpmupd_walk_host,
+    output logic        pipe_lpmupd_walk_done,
+
+    // Results
+    input  acl_result_t probe_pipe_result,
+    output logic        pipe_key_result_valid,
+    output result_t     pipe_key_result
+);
+
+  localparam int BEST_W = NH_W > RES_SLOT_W ? NH_W : RES_SLOT_W;
+  localparam int LIMIT_W = $clog2(NUM_LEVELS + 1);
+  localparam int TRIE_W = 4 * NUM_LEVELS;
+  localparam int V4_LEVELS = 32 / 4;
+
+  // The best match so far. A host hit is final and no trie match replaces it.
+  typedef enum logic [1:0] {
+    BEST_NONE,
+    BEST_DEFAULT,
+    BEST_SLOT,
+    BEST_HOST
+  } best_kind_e;
+
+  typedef struct packed {
+    best_kind_e        kind;
+    logic [BEST_W-1:0] value;
+    logic [LEN_W-1:0]  len;
+  } best_t;
+
+  // What an entry carries past the root
+  typedef struct packed {
+    logic               vrf_err;
+    logic [TAG_W-1:0]   tag;
+    logic [LIMIT_W-1:0] level_limit;
+    best_t              best;
+  } carry_t;
+
+  logic         [ HOST_WAYS-1:0][     HOST_AW-1:0] host_addr_d;
+  logic                                            host_lookup_d;
+  logic                                            host_walk_d;
+  logic         [       LEN_W:0]                   walk_levels;
+  carry_t                                          carry_d;
+  logic                                            root_enable;
+  logic                                            root_write;
+  logic         [   ROOT_AW-1:0]                   root_addr;
+  root_entry_t                                     root_rdata;
+
+  // Cycle 1
+  logic                                            lookup_s1;
+  logic                                            walk_s1;
+  logic                                            root_read_s1;
+  logic                                            host_lookup_s1;
+  logic                                            host_walk_s1;
+  logic         [ HOST_WAYS-1:0][     HOST_AW-1:0] host_addr_s1;
+  logic         [     VRF_W-1:0]                   vrf_s1;
+  logic         [    ADDR_W-1:0]                   dst_s1;
+  carry_t                                          carry_s1;
+
+  // Cycle 2
+  logic                                            lookup_s2;
+  logic                                            walk_s2;
+  logic                                            root_read_s2;
+  logic                                            host_lookup_s2;
+  logic                                            host_walk_s2;
+  logic         [ HOST_WAYS-1:0][     HOST_AW-1:0] host_addr_s2;
+  logic         [     VRF_W-1:0]                   vrf_s2;
+  logic         [    ADDR_W-1:0]                   dst_s2;
+  carry_t                                          carry_s2;
+  root_entry_t                                     root_s2;
+  carry_t                                          root_carry_s2;
+
+  // Cycle 3
+  logic                                            host_lookup_s3;
+  logic                                            host_walk_s3;
+  logic         [ HOST_WAYS-1:0][     HOST_AW-1:0] host_addr_s3;
+  logic         [     VRF_W-1:0]                   host_vrf_s3;
+  logic         [    ADDR_W-1:0]                   host_dst_s3;
+  host_bucket_t [ HOST_WAYS-1:0]                   host_bucket_s3;
+  logic         [ HOST_WAYS-1:0][HOST_ENTRIES-1:0] host_match_s3;
+  logic                                            host_hit_s3;
+  logic         [      NH_W-1:0]                   host_nh_s3;
+
+  // Levels
+  logic         [NUM_LEVELS-1:0]                   node_access_valid;
+  logic         [NUM_LEVELS-1:0][  NODE_PTR_W-1:0] node_access_ptr;
+  logic         [NUM_LEVELS-1:0]                   walk_node_seen;
+  walk_node_t   [NUM_LEVELS-1:0]                   walk_node_report;
+
+  // Cycle 34 and 35
+  logic                                            res_read_s34;
+  logic         [    RES_AW-1:0]                   res_addr_s34;
+  best_t                                           best_s34;
+  logic                                            lookup_s35;
+  logic                                            walk_s35;
+  logic         [     TAG_W-1:0]                   tag_s35;
+  logic                                            vrf_err_s35;
+  best_t                                           best_s35;
+  res_word_t                                       res_rdata;
+  logic                                            route_hit_s35;
+  logic         [      NH_W-1:0]                   route_nh_s35;
+  logic         [     LEN_W-1:0]                   route_len_s35;
+
+  logic                                            result_valid_q;
+  result_t                                         result_q;
+  logic                                            walk_done_q;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The ACL fields of the intake slot belong to brl_acl_probe.
+  logic                                            intake_unused;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign intake_unused = ^{
+      key_pipe_intake.version,
+      key_pipe_intake.req.src,
+      key_pipe_intake.req.sport,
+      key_pipe_intake.req.dport,
+      key_pipe_intake.req.proto,
+      key_pipe_intake.req.dscp
+  };
+
+  // Cycle 0: root access, host hash, level limit
+
+  assign pipe_arb_root_use = key_pipe_intake.walk | (key_pipe_intake.lookup & ~key_pipe_intake.vrf_err);
+
+  assign host_lookup_d = key_pipe_intake.lookup & ~key_pipe_intake.vrf_err &
+      (key_pipe_intake.req.fam == FAM_V6);
+  assign host_walk_d = key_pipe_intake.walk & (key_pipe_intake.walk_len == LEN_W'(ADDR_W));
+
+  for (genvar way = 0; way < HOST_WAYS; way++) begin : g_host_hash
+    assign host_addr_d[way] = host_hash(key_pipe_intake.req.vrf, key_pipe_intake.req.dst, 1'(way));
+  end
+
+  // A walk reads level L when 4L < walk_len, and an IPv4 lookup stops at level 7
+  assign walk_levels = ({1'b0, key_pipe_intake.walk_len} + (LEN_W + 1)'(3)) >> 2;
+
+  always_comb begin
+    carry_d         = '0;
+    carry_d.vrf_err = key_pipe_intake.vrf_err;
+    carry_d.tag     = key_pipe_intake.req.tag;
+    if (key_pipe_intake.walk) begin
+      if (key_pipe_intake.walk_len >= LEN_W'(ADDR_W)) begin
+        carry_d.level_limit = '0;
+      end else if (walk_levels >= (LEN_W + 1)'(NUM_LEVELS)) begin
+        carry_d.level_limit = LIMIT_W'(NUM_LEVELS);
+      end else begin
+        carry_d.level_limit = LIMIT_W'(walk_levels);
+      end
+    end else if (key_pipe_intake.req.fam == FAM_V6) begin
+      carry_d.level_limit = LIMIT_W'(NUM_LEVELS);
+    end else begin
+      carry_d.level_limit = LIMIT_W'(V4_LEVELS);
+    end
+  end
+
+  assign root_enable = pipe_arb_root_use | arb_pipe_root_valid;
+  assign root_write = ~pipe_arb_root_use & arb_pipe_root_valid & arb_pipe_root.we;
+  assign root_addr = pipe_arb_root_use ?
+      {key_pipe_intake.req.vrf[ROOT_AW-2:0], key_pipe_intake.req.fam} : arb_pipe_root.addr;
+
+  brl_ram_1rw #(
+      .DEPTH(ROOT_ENTRIES),
+      .WIDTH($bits(root_entry_t))
+  ) u_root (
+      .clk  (clk),
+      .en   (root_enable),
+      .we   (root_write),
+      .addr (root_addr),
+      .wdata(arb_pipe_root.wdata),
+      .rdata(root_rdata)
+  );
+
+  assign pipe_upd_root_rdata = root_rdata;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_s1      <= 1'b0;
+      walk_s1        <= 1'b0;
+      root_read_s1   <= 1'b0;
+      host_lookup_s1 <= 1'b0;
+      host_walk_s1   <= 1'b0;
+    end else begin
+      lookup_s1      <= key_pipe_intake.lookup;
+      walk_s1        <= key_pipe_intake.walk;
+      root_read_s1   <= pipe_arb_root_use;
+      host_lookup_s1 <= host_lookup_d;
+      host_walk_s1   <= host_walk_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (key_pipe_intake.lookup || key_pipe_intake.walk) begin
+      vrf_s1   <= key_pipe_intake.req.vrf;
+      dst_s1   <= key_pipe_intake.req.dst;
+      carry_s1 <= carry_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (host_lookup_d || host_walk_d) begin
+      host_addr_s1 <= host_addr_d;
+    end
+  end
+
+  // Cycle 1: root word, host ways accessed
+
+  assign pipe_arb_host_use = {HOST_WAYS{host_lookup_s1 | host_walk_s1}};
+
+  for (genvar way = 0; way < HOST_WAYS; way++) begin : g_host_way
+    logic way_use;
+    assign way_use = pipe_arb_host_use[way];
+
+    brl_ram_1rw #(
+        .DEPTH(HOST_BUCKETS),
+        .WIDTH($bits(host_bucket_t))
+    ) u_way (
+        .clk  (clk),
+        .en   (way_use | arb_pipe_host_valid[way]),
+        .we   (~way_use & arb_pipe_host_valid[way] & arb_pipe_host[way].we),
+        .addr (way_use ? host_addr_s1[way] : arb_pipe_host[way].addr),
+        .wdata(arb_pipe_host[way].wdata),
+        .rdata(pipe_upd_host_rdata[way])
+    );
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_s2      <= 1'b0;
+      walk_s2        <= 1'b0;
+      root_read_s2   <= 1'b0;
+      host_lookup_s2 <= 1'b0;
+      host_walk_s2   <= 1'b0;
+    end else begin
+      lookup_s2      <= lookup_s1;
+      walk_s2        <= walk_s1;
+      root_read_s2   <= root_read_s1;
+      host_lookup_s2 <= host_lookup_s1;
+      host_walk_s2   <= host_walk_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lookup_s1 || walk_s1) begin
+      vrf_s2   <= vrf_s1;
+      dst_s2   <= dst_s1;
+      carry_s2 <= carry_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (root_read_s1) begin
+      root_s2 <= root_rdata;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (host_lookup_s1 || host_walk_s1) begin
+      host_addr_s2 <= host_addr_s1;
+    end
+  end
+
+  // Cycle 2: root decode, level 0 accessed, host buckets registered
+
+  always_comb begin
+    root_carry_s2 = carry_s2;
+    if (root_read_s2 && root_s2.def_valid) begin
+      root_carry_s2.best.kind  = BEST_DEFAULT;
+      root_carry_s2.best.value = BEST_W'(root_s2.def_nh);
+      root_carry_s2.best.len   = '0;
+    end
+  end
+
+  assign pipe_lpmupd_walk_root_valid = walk_s2;
+  assign pipe_lpmupd_walk_root       = root_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_lookup_s3 <= 1'b0;
+      host_walk_s3   <= 1'b0;
+    end else begin
+      host_lookup_s3 <= host_lookup_s2;
+      host_walk_s3   <= host_walk_s2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (host_lookup_s2 || host_walk_s2) begin
+      host_addr_s3   <= host_addr_s2;
+      host_vrf_s3    <= vrf_s2;
+      host_dst_s3    <= dst_s2;
+      host_bucket_s3 <= pipe_upd_host_rdata;
+    end
+  end
+
+  // Cycle 3: host compare
+
+  // The host ways are read only for IPv6 lookups, so an IPv4 address that
+  // aliases a host route never hits it.
+  always_comb begin
+    host_nh_s3 = '0;
+    for (int way = 0; way < HOST_WAYS; way++) begin
+      for (int entry = 0; entry < HOST_ENTRIES; entry++) begin
+        host_match_s3[way][entry] = host_bucket_s3[way][entry].valid &
+            (host_bucket_s3[way][entry].vrf == host_vrf_s3) &
+            (host_bucket_s3[way][entry].addr == host_dst_s3);
+        if (host_match_s3[way][entry]) begin
+          host_nh_s3 = host_nh_s3 | host_bucket_s3[way][entry].nh;
+        end
+      end
+    end
+  end
+
+  assign host_hit_s3 = host_lookup_s3 & |host_match_s3;
+
+  assign pipe_lpmupd_walk_host_valid = host_walk_s3;
+  assign pipe_lpmupd_walk_host.addr = host_addr_s3;
+  assign pipe_lpmupd_walk_host.bucket = host_bucket_s3;
+
+  // Levels 0 to 15: read in cycle 3 + 2L, search in cycle 4 + 2L
+
+  for (genvar level = 0; level < NUM_LEVELS; level++) begin : g_level
+    localparam int NIBBLES_W = 4 * (NUM_LEVELS - level);
+
+    logic                        lookup_enter;
+    logic                        walk_enter;
+    carry_t                      carry_enter;
+    logic       [ NIBBLES_W-1:0] nibbles_enter;
+
+    logic                        lookup_read_q;
+    logic                        walk_read_q;
+    carry_t                      carry_read_q;
+    logic       [ NIBBLES_W-1:0] nibbles_read_q;
+
+    logic                        lookup_search_q;
+    logic                        walk_search_q;
+    logic       [ NIBBLES_W-1:0] nibbles_search_q;
+    best_t                       best_next;
+
+    logic                        node_valid;
+    logic       [NODE_PTR_W-1:0] node_ptr;
+    node_word_t                  node_word;
+    logic                        match_found;
+    logic       [RES_SLOT_W-1:0] match_slot;
+    logic       [     LEN_W-1:0] match_len;
+
+    // verilator lint_off UNUSEDSIGNAL
+    // The last level has no child bank, so its child outputs and the level
+    // limit in its search stage are never read.
+    carry_t                      carry_search_q;
+    logic                        child_found;
+    logic       [NODE_PTR_W-1:0] child_ptr;
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Access from the root or from the parent's search
+    if (level == 0) begin : g_from_root
+      assign lookup_enter = lookup_s2;
+      assign walk_enter = walk_s2;
+      assign carry_enter = root_carry_s2;
+      assign nibbles_enter = dst_s2[ADDR_W-1-:TRIE_W];
+      assign node_access_valid[level] = root_read_s2 & root_s2.node_valid &
+          (carry_s2.level_limit != '0);
+      assign node_access_ptr[level] = root_s2.node_ptr;
+    end else begin : g_from_parent
+      assign lookup_enter = g_level[level-1].lookup_search_q;
+      assign walk_enter   = g_level[level-1].walk_search_q;
+      always_comb begin
+        carry_enter      = g_level[level-1].carry_search_q;
+        carry_enter.best = g_level[level-1].best_next;
+      end
+      assign nibbles_enter = g_level[level-1].nibbles_search_q[NIBBLES_W-1:0];
+      assign node_access_valid[level] = g_level[level-1].child_found &
+          (g_level[level-1].carry_search_q.level_limit > LIMIT_W'(level));
+      assign node_access_ptr[level] = g_level[level-1].child_ptr;
+    end
+
+    assign pipe_arb_node_use[level] = node_access_valid[level];
+
+    brl_lpm_level #(
+        .LEVEL(level)
+    ) u_level (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .access_valid (node_access_valid[level]),
+        .access_ptr   (node_access_ptr[level]),
+        .arb_valid    (arb_pipe_node_valid[level]),
+        .arb_access   (arb_pipe_node[level]),
+        .upd_rdata    (pipe_upd_node_rdata[level]),
+        .search_nibble(nibbles_search_q[NIBBLES_W-1-:4]),
+        .node_valid   (node_valid),
+        .node_ptr     (node_ptr),
+        .node_word    (node_word),
+        .match_found  (match_found),
+        .match_slot   (match_slot),
+        .match_len    (match_len),
+        .child_found  (child_found),
+        .child_ptr    (child_ptr)
+    );
+
+    // Read stage
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lookup_read_q <= 1'b0;
+        walk_read_q   <= 1'b0;
+      end else begin
+        lookup_read_q <= lookup_enter;
+        walk_read_q   <= walk_enter;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (lookup_enter || walk_enter) begin
+        carry_read_q   <= carry_enter;
+        nibbles_read_q <= nibbles_enter;
+      end
+    end
+
+    // Search stage
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lookup_search_q <= 1'b0;
+        walk_search_q   <= 1'b0;
+      end else begin
+        lookup_search_q <= lookup_read_q;
+        walk_search_q   <= walk_read_q;
+      end
+    end
+
+    if (level == 0) begin : g_host_fold
+      always_ff @(posedge clk) begin
+        if (lookup_read_q || walk_read_q) begin
+          carry_search_q   <= carry_read_q;
+          nibbles_search_q <= nibbles_read_q;
+          if (host_hit_s3) begin
+            carry_search_q.best <= '{
+                kind: BEST_HOST,
+                value: BEST_W'(host_nh_s3),
+                len: LEN_W'(ADDR_W)
+            };
+          end
+        end
+      end
+    end else begin : g_no_host
+      always_ff @(posedge clk) begin
+        if (lookup_read_q || walk_read_q) begin
+          carry_search_q   <= carry_read_q;
+          nibbles_search_q <= nibbles_read_q;
+        end
+      end
+    end
+
+    // Keep the longer match
+    always_comb begin
+      best_next = carry_search_q.best;
+      if (match_found && carry_search_q.best.kind != BEST_HOST) begin
+        best_next.kind  = BEST_SLOT;
+        best_next.value = BEST_W'(match_slot);
+        best_next.len   = match_len;
+      end
+    end
+
+    assign walk_node_seen[level]   = walk_search_q & node_valid;
+    assign walk_node_report[level] = '{level: 4'(level), addr: node_ptr, word: node_word};
+  end
+
+  always_comb begin
+    pipe_lpmupd_walk_node_valid = |walk_node_seen;
+    pipe_lpmupd_walk_node       = '0;
+    for (int level = 0; level < NUM_LEVELS; level++) begin
+      if (walk_node_seen[level]) begin
+        pipe_lpmupd_walk_node = pipe_lpmupd_walk_node | walk_node_report[level];
+      end
+    end
+  end
+
+  // Cycle 34: result bank accessed
+
+  assign best_s34         = g_level[NUM_LEVELS-1].best_next;
+  assign res_read_s34     = g_level[NUM_LEVELS-1].lookup_search_q & (best_s34.kind == BEST_SLOT);
+  assign res_addr_s34     = best_s34.value[RES_SLOT_W-1:2];
+  assign pipe_arb_res_use = res_read_s34;
+
+  brl_ram_lanes #(
+      .DEPTH     (RES_WORDS),
+      .LANES     (RES_LANES),
+      .LANE_WIDTH(NH_W)
+  ) u_result (
+      .clk    (clk),
+      .en     (res_read_s34 | arb_pipe_res_valid),
+      .lane_we(res_read_s34 ? '0 : arb_pipe_res.lane_we),
+      .addr   (res_read_s34 ? res_addr_s34 : arb_pipe_res.addr),
+      .wdata  (arb_pipe_res.wdata),
+      .rdata  (res_rdata)
+  );
+
+  assign pipe_upd_res_rdata = res_rdata;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_s35 <= 1'b0;
+      walk_s35   <= 1'b0;
+    end else begin
+      lookup_s35 <= g_level[NUM_LEVELS-1].lookup_search_q;
+      walk_s35   <= g_level[NUM_LEVELS-1].walk_search_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (g_level[NUM_LEVELS-1].lookup_search_q) begin
+      tag_s35     <= g_level[NUM_LEVELS-1].carry_search_q.tag;
+      vrf_err_s35 <= g_level[NUM_LEVELS-1].carry_search_q.vrf_err;
+      best_s35    <= best_s34;
+    end
+  end
+
+  // Cycle 35: lane select and merge
+
+  always_comb begin
+    route_hit_s35 = 1'b1;
+    route_len_s35 = best_s35.len;
+    unique case (best_s35.kind)
+      BEST_SLOT: route_nh_s35 = res_rdata[best_s35.value[1:0]];
+      BEST_DEFAULT, BEST_HOST: route_nh_s35 = best_s35.value[NH_W-1:0];
+      default: begin
+        route_hit_s35 = 1'b0;
+        route_nh_s35  = '0;
+        route_len_s35 = '0;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_valid_q <= 1'b0;
+      walk_done_q    <= 1'b0;
+    end else begin
+      result_valid_q <= lookup_s35;
+      walk_done_q    <= walk_s35;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lookup_s35) begin
+      result_q.tag       <= tag_s35;
+      result_q.route_hit <= route_hit_s35;
+      result_q.nh        <= route_nh_s35;
+      result_q.len       <= route_len_s35;
+      result_q.acl_hit   <= probe_pipe_result.acl_hit;
+      result_q.rule      <= probe_pipe_result.rule;
+      result_q.action    <= probe_pipe_result.action;
+      result_q.error     <= vrf_err_s35;
+    end
+  end
+
+  assign pipe_key_result_valid = result_valid_q;
+  assign pipe_key_result       = result_q;
+  assign pipe_lpmupd_walk_done = walk_done_q;
+
+endmodule
