@@ -1,0 +1,792 @@
+// Unit testbench for brl_acl_probe against a brute-force classifier
+module tb_probe;
+  import brl_pkg::*;
+
+  localparam int ACL_WAYS = 2;
+  localparam int RING = 64;
+  localparam int PHASES = 4;
+  localparam int STREAM_CYCLES = 5000;
+  localparam int FULL_RATE_CYCLES = 400;
+  localparam int RULES_PER_TUPLE = BUILD_LARGE ? 48 : 40;
+  localparam int FLOWS = 24;
+  localparam int TIE_PRIO = 1000;
+  localparam int RESET_CYCLES = 3;
+  localparam int MAX_REPORTS = 20;
+
+  typedef enum int {
+    LOC_WAY0,
+    LOC_WAY1,
+    LOC_STASH
+  } loc_e;
+
+  typedef enum int {
+    OP_BANK_WRITE,
+    OP_BANK_READ,
+    OP_STASH,
+    OP_WAIT
+  } op_e;
+
+  typedef struct {
+    int                  tuple;
+    acl_key_t            key;
+    logic [1:0]          live;
+    logic [PRIO_W-1:0]   prio;
+    logic [RULE_W-1:0]   rule;
+    logic [ACTION_W-1:0] action;
+    bit                  frozen;
+    loc_e                home;
+    int                  home_index;
+    int                  home_entry;
+    int                  bank_copies;
+    int                  stash_copies;
+  } rule_t;
+
+  // A live change applies to the rule when the write becomes visible
+  typedef struct {
+    op_e        kind;
+    int         tuple;
+    int         way;
+    int         index;
+    int         entry;
+    acl_entry_t value;
+    int         rule_index;
+    bit         sets_live;
+    logic [1:0] live;
+    int         copies_delta;
+    int         wait_cycles;
+  } op_t;
+
+  typedef struct {
+    bit                  hit;
+    logic [RULE_W-1:0]   rule;
+    logic [ACTION_W-1:0] action;
+  } expect_t;
+
+  logic                                       clk;
+  logic                                       rst_n;
+  intake_t                                    key_probe_intake;
+  acl_mask_t   [NUM_TUPLES-1:0]               aclupd_probe_mask;
+  acl_stash_t  [NUM_TUPLES-1:0]               aclupd_probe_stash;
+  logic        [  ACTION_W-1:0]               cmd_default_action;
+  logic                                       probe_arb_acl_use;
+  logic        [NUM_TUPLES-1:0][ACL_WAYS-1:0] arb_probe_acl_valid;
+  acl_acc_t    [NUM_TUPLES-1:0][ACL_WAYS-1:0] arb_probe_acl;
+  acl_bucket_t [NUM_TUPLES-1:0][ACL_WAYS-1:0] probe_aclupd_rdata;
+  acl_result_t                                probe_pipe_result;
+
+  brl_acl_probe u_dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .key_probe_intake   (key_probe_intake),
+      .aclupd_probe_mask  (aclupd_probe_mask),
+      .aclupd_probe_stash (aclupd_probe_stash),
+      .cmd_default_action (cmd_default_action),
+      .probe_arb_acl_use  (probe_arb_acl_use),
+      .arb_probe_acl_valid(arb_probe_acl_valid),
+      .arb_probe_acl      (arb_probe_acl),
+      .probe_aclupd_rdata (probe_aclupd_rdata),
+      .probe_pipe_result  (probe_pipe_result)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Reference state
+  rule_t       rules            [         $];
+  acl_key_t    flows            [     FLOWS];
+  acl_bucket_t shadow           [NUM_TUPLES] [     ACL_WAYS] [ACL_BUCKETS];
+  int          bank_owner       [NUM_TUPLES] [     ACL_WAYS] [ACL_BUCKETS] [ACL_ENTRIES];
+  int          stash_owner      [NUM_TUPLES] [STASH_ENTRIES];
+  op_t         ops              [         $];
+  acl_key_t    tuple_care       [NUM_TUPLES];
+
+  // Timing bookkeeping
+  expect_t     expected         [      RING];
+  int          cycle;
+  bit          effect_pending;
+  op_t         effect_op;
+  bit          read_pending;
+  acl_bucket_t read_expected;
+  int          read_tuple;
+  int          read_way;
+  bit          previous_probe;
+  acl_key_t    previous_key;
+  logic        previous_version;
+  int          previous_cycle;
+  int          reset_left;
+  int          focus_rule;
+
+  // Results and coverage
+  int          errors;
+  longint      checks;
+  longint      hits;
+  longint      misses;
+  longint      stash_only_hits;
+  longint      mid_move_hits;
+  longint      tie_hits;
+  longint      vrf_any_hits;
+  longint      vrf_exact_hits;
+  longint      port_prefix_hits;
+  longint      v4_hits;
+  longint      v6_hits;
+  longint      version_hits     [         2];
+  longint      twin_hits;
+  longint      reads_checked;
+  longint      tight_moves;
+  longint      loose_moves;
+  longint      toggles;
+  longint      reset_lookups;
+
+  // Reference masking
+  function automatic logic [ADDR_W-1:0] tb_prefix128(input int length);
+    logic [ADDR_W-1:0] mask;
+    for (int i = 0; i < ADDR_W; i++) mask[ADDR_W-1-i] = i < length;
+    return mask;
+  endfunction
+
+  function automatic logic [15:0] tb_prefix16(input int length);
+    logic [15:0] mask;
+    for (int i = 0; i < 16; i++) mask[15-i] = i < length;
+    return mask;
+  endfunction
+
+  function automatic acl_key_t care_bits(input acl_mask_t mask);
+    acl_key_t care;
+    care.vrf   = mask.vrf_exact ? '1 : '0;
+    care.fam   = 1'b1;
+    care.src   = tb_prefix128(int'(mask.src_len));
+    care.dst   = tb_prefix128(int'(mask.dst_len));
+    care.sport = tb_prefix16(int'(mask.sport_len));
+    care.dport = tb_prefix16(int'(mask.dport_len));
+    care.proto = mask.proto_exact ? '1 : '0;
+    care.dscp  = mask.dscp_exact ? '1 : '0;
+    return care;
+  endfunction
+
+  // Random keys, normalized as brl_key delivers them
+  function automatic logic [ADDR_W-1:0] random_addr(input logic fam);
+    logic [ADDR_W-1:0] addr;
+    addr = {$urandom, $urandom, $urandom, $urandom};
+    if (fam == FAM_V4) addr[95:0] = '0;
+    return addr;
+  endfunction
+
+  function automatic acl_key_t random_key(input logic fam);
+    acl_key_t key;
+    key.vrf = ($urandom_range(0, 3) == 0) ? VRF_W'($urandom) : VRF_W'($urandom_range(0, 2));
+    key.fam = fam;
+    key.src = random_addr(fam);
+    key.dst = random_addr(fam);
+    key.sport = 16'($urandom);
+    key.dport = 16'($urandom);
+    key.proto = ($urandom_range(0, 2) == 0) ?
+        8'($urandom) : ($urandom_range(0, 1) == 1 ? 8'd6 : 8'd17);
+    key.dscp = 6'($urandom);
+    return key;
+  endfunction
+
+  function automatic acl_mask_t random_mask(input int tuple, input int phase);
+    acl_mask_t mask;
+    int        pick;
+    mask.vrf_exact = (phase == 0 && tuple < 2) ? 1'(tuple) : 1'($urandom);
+    pick = $urandom_range(0, 5);
+    mask.src_len = pick == 0 ? 8'd0 :
+        pick == 1 ? 8'd128 : pick < 4 ? 8'($urandom_range(1, 32)) : 8'($urandom_range(0, 128));
+    pick = $urandom_range(0, 5);
+    mask.dst_len = pick == 0 ? 8'd0 :
+        pick == 1 ? 8'd64 : pick < 4 ? 8'($urandom_range(1, 32)) : 8'($urandom_range(0, 128));
+    pick = $urandom_range(0, 3);
+    mask.sport_len = pick == 0 ? 5'd0 : pick == 1 ? 5'd16 : 5'($urandom_range(1, 15));
+    pick = $urandom_range(0, 3);
+    mask.dport_len = pick == 0 ? 5'd0 : pick == 1 ? 5'd16 : 5'($urandom_range(1, 15));
+    mask.proto_exact = 1'($urandom);
+    mask.dscp_exact = $urandom_range(0, 3) == 0;
+    return mask;
+  endfunction
+
+  function automatic acl_entry_t entry_of(input int index);
+    acl_entry_t entry;
+    entry.live   = rules[index].live;
+    entry.key    = rules[index].key;
+    entry.prio   = rules[index].prio;
+    entry.rule   = rules[index].rule;
+    entry.action = rules[index].action;
+    return entry;
+  endfunction
+
+  function automatic bit port_prefix(input logic [4:0] sport_len, input logic [4:0] dport_len);
+    return (sport_len > 0 && sport_len < 16) || (dport_len > 0 && dport_len < 16);
+  endfunction
+
+  // Brute-force classifier over the rule list
+  function automatic expect_t classify(input acl_key_t key, input logic version);
+    expect_t result;
+    int      best;
+    bit      tie;
+    best = -1;
+    tie  = 0;
+    foreach (rules[index]) begin
+      int tuple;
+      tuple = rules[index].tuple;
+      if (rules[index].live[version] && rules[index].key == (key & tuple_care[tuple])) begin
+        if (best < 0 || rules[index].prio > rules[best].prio) begin
+          best = index;
+          tie  = 0;
+        end else if (rules[index].prio == rules[best].prio) begin
+          if (tuple == rules[best].tuple) begin
+            $display("ERROR: reference holds two live copies of one key in tuple %0d", tuple);
+            errors++;
+          end
+          tie = 1;
+          if (tuple < rules[best].tuple) best = index;
+        end
+      end
+    end
+    result.hit    = best >= 0;
+    result.rule   = best >= 0 ? rules[best].rule : '0;
+    result.action = best >= 0 ? rules[best].action : '0;
+    if (best < 0) begin
+      misses++;
+    end else begin
+      hits++;
+      if (rules[best].stash_copies == 1 && rules[best].bank_copies == 0) stash_only_hits++;
+      if (rules[best].stash_copies + rules[best].bank_copies > 1) mid_move_hits++;
+      if (tie) tie_hits++;
+      if (aclupd_probe_mask[rules[best].tuple].vrf_exact) vrf_exact_hits++;
+      else vrf_any_hits++;
+      if (port_prefix(
+              aclupd_probe_mask[rules[best].tuple].sport_len,
+              aclupd_probe_mask[rules[best].tuple].dport_len
+          )) begin
+        port_prefix_hits++;
+      end
+      if (key.fam == FAM_V4) v4_hits++;
+      else v6_hits++;
+      version_hits[version]++;
+      if (rules[best].frozen) twin_hits++;
+    end
+    return result;
+  endfunction
+
+  // Table building
+  function automatic bit key_taken(input int tuple, input acl_key_t key);
+    foreach (rules[index]) begin
+      if (rules[index].tuple == tuple && rules[index].key == key) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Picks a free home among the rule's two buckets and the stash
+  function automatic bit place(input int index, input int stash_percent);
+    loc_e options_kind [$];
+    int   options_index[$];
+    int   options_entry[$];
+    int   pick;
+    for (int way = 0; way < ACL_WAYS; way++) begin
+      int bucket;
+      bucket = int'(acl_hash(rules[index].key, 1'(way)));
+      for (int entry = 0; entry < ACL_ENTRIES; entry++) begin
+        if (bank_owner[rules[index].tuple][way][bucket][entry] < 0) begin
+          options_kind.push_back(way == 0 ? LOC_WAY0 : LOC_WAY1);
+          options_index.push_back(bucket);
+          options_entry.push_back(entry);
+        end
+      end
+    end
+    if (options_kind.size() == 0 || $urandom_range(0, 99) < stash_percent) begin
+      for (int entry = 0; entry < STASH_ENTRIES; entry++) begin
+        if (stash_owner[rules[index].tuple][entry] < 0) begin
+          options_kind.push_back(LOC_STASH);
+          options_index.push_back(entry);
+          options_entry.push_back(0);
+        end
+      end
+    end
+    if (options_kind.size() == 0) return 0;
+    pick                    = $urandom_range(0, options_kind.size() - 1);
+    rules[index].home       = options_kind[pick];
+    rules[index].home_index = options_index[pick];
+    rules[index].home_entry = options_entry[pick];
+    return 1;
+  endfunction
+
+  function automatic void claim(input int index);
+    if (rules[index].home == LOC_STASH) begin
+      stash_owner[rules[index].tuple][rules[index].home_index] = index;
+    end else begin
+      bank_owner[rules[index].tuple][int'(rules[index].home)][rules[index].home_index][rules[index].home_entry] =
+          index;
+    end
+  endfunction
+
+  function automatic void add_rule(input int tuple, input acl_key_t base, input bit twin_pair);
+    rule_t rule;
+    rule.tuple = tuple;
+    rule.key   = base & care_bits(aclupd_probe_mask[tuple]);
+    if (key_taken(tuple, rule.key)) return;
+    rule.live = twin_pair ? 2'b01 : 2'($urandom_range(0, 7) == 0 ? 0 : $urandom_range(1, 3));
+    rule.prio = $urandom_range(0, 1) == 1 ? PRIO_W'(TIE_PRIO + $urandom_range(0, 2)) :
+        PRIO_W'($urandom);
+    rule.rule = RULE_W'(rules.size() * 40503 + 1);
+    rule.action = ACTION_W'($urandom);
+    rule.frozen = twin_pair;
+    rule.bank_copies = 0;
+    rule.stash_copies = 0;
+    rules.push_back(rule);
+    if (!place(rules.size() - 1, 8)) begin
+      void'(rules.pop_back());
+      return;
+    end
+    claim(rules.size() - 1);
+    if (twin_pair) begin
+      rule.live   = 2'b10;
+      rule.prio   = PRIO_W'($urandom);
+      rule.rule   = RULE_W'(rules.size() * 40503 + 1);
+      rule.action = ACTION_W'($urandom);
+      rules.push_back(rule);
+      if (!place(rules.size() - 1, 8)) begin
+        void'(rules.pop_back());
+        rules[rules.size()-1].frozen = 0;
+        return;
+      end
+      claim(rules.size() - 1);
+    end
+  endfunction
+
+  function automatic void build_tables(input int phase);
+    rules.delete();
+    ops.delete();
+    for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
+      aclupd_probe_mask[tuple] = random_mask(tuple, phase);
+      tuple_care[tuple] = care_bits(aclupd_probe_mask[tuple]);
+      for (int way = 0; way < ACL_WAYS; way++) begin
+        for (int bucket = 0; bucket < ACL_BUCKETS; bucket++) begin
+          shadow[tuple][way][bucket] = '0;
+          for (int entry = 0; entry < ACL_ENTRIES; entry++)
+          bank_owner[tuple][way][bucket][entry] = -1;
+        end
+      end
+      for (int entry = 0; entry < STASH_ENTRIES; entry++) stash_owner[tuple][entry] = -1;
+    end
+    foreach (flows[flow]) flows[flow] = random_key(1'($urandom));
+    for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
+      for (int count = 0; count < RULES_PER_TUPLE; count++) begin
+        acl_key_t base;
+        base = $urandom_range(0, 9) < 6 ? flows[$urandom_range(0, FLOWS-1)] :
+            random_key(1'($urandom));
+        add_rule(tuple, base, $urandom_range(0, 19) == 0);
+      end
+    end
+    foreach (aclupd_probe_stash[tuple]) aclupd_probe_stash[tuple] = '0;
+    foreach (rules[index]) begin
+      int tuple;
+      tuple = rules[index].tuple;
+      if (rules[index].home == LOC_STASH) begin
+        aclupd_probe_stash[tuple][rules[index].home_index] = entry_of(index);
+        rules[index].stash_copies = 1;
+      end else begin
+        shadow[tuple][int'(rules[index].home)][rules[index].home_index][rules[index].home_entry] =
+            entry_of(index);
+        rules[index].bank_copies = 1;
+      end
+    end
+  endfunction
+
+  // Update planning, done only with an empty queue so the owners match the banks
+  function automatic op_t bank_op(input int tuple, input int way, input int bucket, input int entry,
+                                  input acl_entry_t value, input int delta);
+    op_t op;
+    op              = '{kind: OP_BANK_WRITE, default: 0};
+    op.tuple        = tuple;
+    op.way          = way;
+    op.index        = bucket;
+    op.entry        = entry;
+    op.value        = value;
+    op.rule_index   = -1;
+    op.copies_delta = delta;
+    return op;
+  endfunction
+
+  function automatic op_t stash_op(input int tuple, input int entry, input acl_entry_t value,
+                                   input int delta);
+    op_t op;
+    op              = '{kind: OP_STASH, default: 0};
+    op.tuple        = tuple;
+    op.entry        = entry;
+    op.value        = value;
+    op.rule_index   = -1;
+    op.copies_delta = delta;
+    return op;
+  endfunction
+
+  function automatic op_t home_op(input int index, input acl_entry_t value, input int delta);
+    op_t op;
+    if (rules[index].home == LOC_STASH) begin
+      op = stash_op(rules[index].tuple, rules[index].home_index, value, delta);
+    end else begin
+      op = bank_op(
+          rules[index].tuple,
+          int'(rules[index].home),
+          rules[index].home_index,
+          rules[index].home_entry,
+          value,
+          delta
+      );
+    end
+    op.rule_index = index;
+    return op;
+  endfunction
+
+  function automatic op_t wait_op(input int cycles);
+    op_t op;
+    op             = '{kind: OP_WAIT, default: 0};
+    op.wait_cycles = cycles;
+    op.rule_index  = -1;
+    return op;
+  endfunction
+
+  function automatic void plan_move(input int index);
+    int         tuple;
+    loc_e       from_kind;
+    int         from_index;
+    int         from_entry;
+    op_t        copy;
+    op_t        clear;
+    bit         tight;
+    acl_entry_t value;
+    tuple      = rules[index].tuple;
+    from_kind  = rules[index].home;
+    from_index = rules[index].home_index;
+    from_entry = rules[index].home_entry;
+    value      = entry_of(index);
+
+    // The old home stays owned until the clear, so the new one is another slot
+    if (!place(index, from_kind == LOC_STASH ? 0 : 30)) return;
+    claim(index);
+    if (from_kind == LOC_STASH) stash_owner[tuple][from_index] = -1;
+    else bank_owner[tuple][int'(from_kind)][from_index][from_entry] = -1;
+
+    copy = home_op(index, value, 1);
+    if (from_kind == LOC_STASH) clear = stash_op(tuple, from_index, '0, -1);
+    else clear = bank_op(tuple, int'(from_kind), from_index, from_entry, '0, -1);
+    clear.rule_index = index;
+
+    // A tight move makes the bank write and the stash change visible to the same lookup
+    tight = $urandom_range(0, 1) == 1 && (from_kind == LOC_STASH || rules[index].home == LOC_STASH);
+    if (tight) begin
+      tight_moves++;
+      if (from_kind == LOC_STASH) begin
+        ops.push_back(copy);
+        ops.push_back(clear);
+      end else begin
+        ops.push_back(clear);
+        ops.push_back(copy);
+      end
+    end else begin
+      loose_moves++;
+      ops.push_back(copy);
+      ops.push_back(wait_op(
+                    $urandom_range(0, 1) == 1 ? $urandom_range(0, 3) : $urandom_range(20, 80)));
+      ops.push_back(clear);
+    end
+  endfunction
+
+  function automatic void plan_update();
+    int index;
+    int pick;
+    if (rules.size() == 0) return;
+    index = $urandom_range(0, rules.size() - 1);
+    pick = $urandom_range(0, 99);
+    focus_rule = index;
+    if (pick < 50) begin
+      plan_move(index);
+    end else if (pick < 85) begin
+      if (!rules[index].frozen) begin
+        logic       [1:0] live;
+        op_t              op;
+        acl_entry_t       value;
+        live = rules[index].live ^ 2'($urandom_range(1, 3));
+        value = entry_of(index);
+        value.live = live;
+        op = home_op(index, value, 0);
+        op.sets_live = 1;
+        op.live = live;
+        ops.push_back(op);
+        toggles++;
+      end
+    end else begin
+      op_t op;
+      op            = '{kind: OP_BANK_READ, default: 0};
+      op.tuple      = $urandom_range(0, NUM_TUPLES - 1);
+      op.way        = $urandom_range(0, ACL_WAYS - 1);
+      op.index      = $urandom_range(0, ACL_BUCKETS - 1);
+      op.rule_index = -1;
+      ops.push_back(op);
+    end
+  endfunction
+
+  function automatic void apply_effect(input op_t op);
+    if (op.rule_index < 0) return;
+    if (op.sets_live) rules[op.rule_index].live = op.live;
+    if (op.kind == OP_STASH) rules[op.rule_index].stash_copies += op.copies_delta;
+    else rules[op.rule_index].bank_copies += op.copies_delta;
+  endfunction
+
+  // Lookup stimulus
+  function automatic acl_key_t lookup_key();
+    int       pick;
+    acl_key_t key;
+    pick = $urandom_range(0, 9);
+    if (pick < 5 && rules.size() > 0) begin
+      int       index;
+      acl_key_t care;
+      // Most of these aim at the rule being moved or changed
+      index = $urandom_range(0, rules.size() - 1);
+      if (pick < 3 && ops.size() > 0 && focus_rule >= 0) index = focus_rule;
+      care = care_bits(aclupd_probe_mask[rules[index].tuple]);
+      key  = rules[index].key | (random_key(rules[index].key.fam) & ~care);
+    end else if (pick < 8) begin
+      key = flows[$urandom_range(0, FLOWS-1)];
+      if ($urandom_range(0, 1) == 1) key.sport = 16'($urandom);
+      if ($urandom_range(0, 1) == 1) key.dport = 16'($urandom);
+      if ($urandom_range(0, 3) == 0) key.dscp = 6'($urandom);
+    end else begin
+      key = random_key(1'($urandom));
+    end
+    return key;
+  endfunction
+
+  function automatic intake_t make_intake(input bit probe, input acl_key_t key,
+                                          input logic version);
+    intake_t intake;
+    int      kind;
+    intake           = '0;
+    intake.req.vrf   = key.vrf;
+    intake.req.fam   = key.fam;
+    intake.req.src   = key.src;
+    intake.req.dst   = key.dst;
+    intake.req.sport = key.sport;
+    intake.req.dport = key.dport;
+    intake.req.proto = key.proto;
+    intake.req.dscp  = key.dscp;
+    intake.req.tag   = TAG_W'($urandom);
+    intake.version   = version;
+    intake.walk_len  = LEN_W'($urandom);
+    kind             = $urandom_range(0, 2);
+    intake.lookup    = probe || kind == 2;
+    intake.walk      = !probe && kind == 1;
+    intake.vrf_err   = !probe && kind == 2;
+    return intake;
+  endfunction
+
+  // One clock of the testbench, run at the falling edge. A bank write driven in
+  // this clock is seen by lookups from the next clock on, and a stash change made
+  // now is seen by the lookup whose bank read is in this clock.
+  task automatic step(input int probe_percent, input int plan_percent);
+    expect_t  want;
+    bit       probe;
+    acl_key_t key;
+    logic     version;
+
+    // Result of the lookup that entered intake STG_MERGE clocks ago
+    want = expected[int'(cycle%RING)];
+    checks++;
+    if (probe_pipe_result.acl_hit !== want.hit
+        || probe_pipe_result.rule !== (want.hit ? want.rule : '0)
+        || probe_pipe_result.action !== (want.hit ? want.action : cmd_default_action)) begin
+      errors++;
+      if (errors <= MAX_REPORTS) begin
+        $display("ERROR cycle %0d: got hit %0b rule %h action %h, want hit %0b rule %h action %h",
+                 cycle, probe_pipe_result.acl_hit, probe_pipe_result.rule,
+                 probe_pipe_result.action, want.hit, want.rule, want.action);
+      end
+    end
+    expected[int'(cycle%RING)] = '{hit: 0, rule: '0, action: '0};
+
+    // Update read data and write effects from the last clock
+    if (read_pending) begin
+      reads_checked++;
+      if (probe_aclupd_rdata[read_tuple][read_way] !== read_expected) begin
+        errors++;
+        if (errors <= MAX_REPORTS) $display("ERROR cycle %0d: update read data mismatch", cycle);
+      end
+      read_pending = 0;
+    end
+    if (effect_pending) begin
+      apply_effect(effect_op);
+      effect_pending = 0;
+    end
+
+    // Reset in progress
+    arb_probe_acl_valid = '0;
+    foreach (arb_probe_acl[tuple]) arb_probe_acl[tuple] = '0;
+    if (reset_left > 0) begin
+      if (probe_arb_acl_use !== 1'b0) begin
+        errors++;
+        $display("ERROR cycle %0d: bank use during reset", cycle);
+      end
+      reset_left--;
+      if (reset_left == 0) rst_n = 1'b1;
+    end
+
+    // Update engine stand-in
+    if (rst_n && ops.size() == 0 && $urandom_range(0, 99) < plan_percent) plan_update();
+    if (rst_n && ops.size() > 0) begin
+      op_t op;
+      op = ops[0];
+      case (op.kind)
+        OP_STASH: begin
+          aclupd_probe_stash[op.tuple][op.entry] = op.value;
+          apply_effect(op);
+          void'(ops.pop_front());
+        end
+        OP_WAIT: begin
+          if (ops[0].wait_cycles == 0) void'(ops.pop_front());
+          else ops[0].wait_cycles--;
+        end
+        default: begin
+          if (!probe_arb_acl_use) begin
+            arb_probe_acl_valid[op.tuple][op.way] = 1'b1;
+            arb_probe_acl[op.tuple][op.way].addr  = ACL_AW'(op.index);
+            if (op.kind == OP_BANK_WRITE) begin
+              shadow[op.tuple][op.way][op.index][op.entry] = op.value;
+              arb_probe_acl[op.tuple][op.way].we           = 1'b1;
+              arb_probe_acl[op.tuple][op.way].wdata        = shadow[op.tuple][op.way][op.index];
+              effect_pending                               = 1;
+              effect_op                                    = op;
+            end else begin
+              read_pending  = 1;
+              read_expected = shadow[op.tuple][op.way][op.index];
+              read_tuple    = op.tuple;
+              read_way      = op.way;
+            end
+            void'(ops.pop_front());
+          end
+        end
+      endcase
+    end
+
+    // Reference answer for the lookup whose banks are read in this clock
+    if (previous_probe) begin
+      expected[int'((previous_cycle+STG_MERGE)%RING)] = classify(previous_key, previous_version);
+    end
+
+    // Next intake
+    probe            = rst_n && $urandom_range(0, 99) < probe_percent;
+    key              = lookup_key();
+    version          = 1'($urandom);
+    key_probe_intake = rst_n ? make_intake(probe, key, version) : '0;
+    previous_probe   = probe;
+    previous_key     = key;
+    previous_version = version;
+    previous_cycle   = cycle;
+    if ($urandom_range(0, 499) == 0) cmd_default_action = ACTION_W'($urandom);
+
+    @(negedge clk);
+    cycle++;
+  endtask
+
+  // The short delay lets the asynchronous reset settle before the next check
+  task automatic start_reset();
+    rst_n = 1'b0;
+    #1;
+    reset_left = RESET_CYCLES;
+    previous_probe = 0;
+    foreach (expected[slot]) expected[slot] = '{hit: 0, rule: '0, action: '0};
+  endtask
+
+  // Writes every bucket of every bank with the shadow, one bucket per clock
+  task automatic load_tables(input int phase);
+    for (int drain = 0; drain < STG_MERGE + 2; drain++) step(0, 0);
+    build_tables(phase);
+    for (int bucket = 0; bucket < ACL_BUCKETS; bucket++) begin
+      for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
+        for (int way = 0; way < ACL_WAYS; way++) begin
+          arb_probe_acl_valid[tuple][way] = 1'b1;
+          arb_probe_acl[tuple][way].we    = 1'b1;
+          arb_probe_acl[tuple][way].addr  = ACL_AW'(bucket);
+          arb_probe_acl[tuple][way].wdata = shadow[tuple][way][bucket];
+        end
+      end
+      key_probe_intake = '0;
+      previous_probe   = 0;
+      @(negedge clk);
+      cycle++;
+    end
+    arb_probe_acl_valid = '0;
+  endtask
+
+  task automatic require(input string name, input longint count);
+    if (count == 0) begin
+      errors++;
+      $display("ERROR: scenario never exercised: %s", name);
+    end else begin
+      $display("  %-28s %0d", name, count);
+    end
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $display("tb_probe: seed %0d, %0d tuples", seed, NUM_TUPLES);
+
+    errors              = 0;
+    cycle               = 0;
+    effect_pending      = 0;
+    read_pending        = 0;
+    previous_probe      = 0;
+    reset_left          = 0;
+    focus_rule          = -1;
+    key_probe_intake    = '0;
+    aclupd_probe_mask   = '0;
+    arb_probe_acl_valid = '0;
+    foreach (aclupd_probe_stash[tuple]) aclupd_probe_stash[tuple] = '0;
+    foreach (arb_probe_acl[tuple]) arb_probe_acl[tuple] = '0;
+    cmd_default_action = 4'hA;
+    foreach (expected[slot]) expected[slot] = '{hit: 0, rule: '0, action: '0};
+
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    for (int phase = 0; phase < PHASES; phase++) begin
+      load_tables(phase);
+      for (int count = 0; count < STREAM_CYCLES; count++) begin
+        if (phase == 1 && count == STREAM_CYCLES / 2) start_reset();
+        if (count >= 1000 && count < 1000 + FULL_RATE_CYCLES) step(100, 40);
+        else step(85, 40);
+        if (phase == 1 && count > STREAM_CYCLES / 2 && count < STREAM_CYCLES / 2 + 60 && previous_probe)
+          reset_lookups++;
+      end
+      ops.delete();
+      for (int drain = 0; drain < STG_MERGE + 2; drain++) step(0, 0);
+    end
+
+    $display("Coverage:");
+    require("checked results", checks);
+    require("hits", hits);
+    require("misses", misses);
+    require("stash-only hits", stash_only_hits);
+    require("hits mid-move", mid_move_hits);
+    require("priority ties", tie_hits);
+    require("VRF any hits", vrf_any_hits);
+    require("VRF exact hits", vrf_exact_hits);
+    require("port prefix hits", port_prefix_hits);
+    require("IPv4 hits", v4_hits);
+    require("IPv6 hits", v6_hits);
+    require("version 0 hits", version_hits[0]);
+    require("version 1 hits", version_hits[1]);
+    require("version twin hits", twin_hits);
+    require("update reads", reads_checked);
+    require("tight moves", tight_moves);
+    require("loose moves", loose_moves);
+    require("live bit changes", toggles);
+    require("lookups after reset", reset_lookups);
+
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule
