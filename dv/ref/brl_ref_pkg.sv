@@ -1,0 +1,515 @@
+// Transaction-level reference model of Barite-LPM
+// Model arithmetic runs in int and decode leaves reserved bits unread, which is intended
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNUSEDPARAM */
+package brl_ref_pkg;
+
+  // Build sizes
+`ifdef BRL_BUILD_LARGE
+  localparam int NUM_VRF = 4096;
+  localparam int NUM_TUPLES = 16;
+  localparam int RATED_RULES_PER_TUPLE = 1024;
+  localparam int RATED_HOST_ROUTES = 65536;
+  localparam bit LARGE_BUILD = 1'b1;
+`else
+  localparam int NUM_VRF = 256;
+  localparam int NUM_TUPLES = 8;
+  localparam int RATED_RULES_PER_TUPLE = 256;
+  localparam int RATED_HOST_ROUTES = 4096;
+  localparam bit LARGE_BUILD = 1'b0;
+`endif
+  localparam int LOOKUP_LATENCY = 37;
+
+  // Opcodes and status
+  localparam bit [7:0] OP_ROUTE_ADD = 8'h01;
+  localparam bit [7:0] OP_ROUTE_DEL = 8'h02;
+  localparam bit [7:0] OP_ACL_ADD = 8'h03;
+  localparam bit [7:0] OP_ACL_DEL = 8'h04;
+  localparam bit [7:0] OP_ACL_COMMIT = 8'h05;
+
+  localparam bit [3:0] ST_OK = 4'd0;
+  localparam bit [3:0] ST_FULL = 4'd1;
+  localparam bit [3:0] ST_NOT_FOUND = 4'd2;
+  localparam bit [3:0] ST_DUPLICATE = 4'd3;
+  localparam bit [3:0] ST_INVALID = 4'd4;
+
+  localparam bit V4 = 1'b0;
+  localparam bit V6 = 1'b1;
+
+  // Register map
+  localparam bit [11:0] REG_ID = 12'h000;
+  localparam bit [11:0] REG_VERSION = 12'h004;
+  localparam bit [11:0] REG_BUILD0 = 12'h008;
+  localparam bit [11:0] REG_BUILD1 = 12'h00C;
+  localparam bit [11:0] REG_STATUS = 12'h010;
+  localparam bit [11:0] REG_CONTROL = 12'h014;
+  localparam bit [11:0] REG_LOOKUPS = 12'h020;
+  localparam bit [11:0] REG_WALKS = 12'h024;
+  localparam bit [11:0] REG_BUBBLES = 12'h028;
+  localparam bit [11:0] REG_MALFORMED = 12'h02C;
+  localparam bit [11:0] REG_CPL_OK = 12'h030;
+  localparam bit [11:0] REG_CPL_FULL = 12'h034;
+  localparam bit [11:0] REG_CPL_NOTFOUND = 12'h038;
+  localparam bit [11:0] REG_CPL_DUPLICATE = 12'h03C;
+  localparam bit [11:0] REG_CPL_INVALID = 12'h040;
+  localparam bit [11:0] REG_ROUTES_V4 = 12'h050;
+  localparam bit [11:0] REG_ROUTES_V6 = 12'h054;
+  localparam bit [11:0] REG_HOST_ROUTES = 12'h058;
+  localparam bit [11:0] REG_ACL_V0 = 12'h05C;
+  localparam bit [11:0] REG_ACL_V1 = 12'h060;
+  localparam bit [11:0] REG_LAST_ERROR = 12'h064;
+  localparam bit [11:0] REG_FREE_WORDS = 12'h100;
+
+  localparam bit [31:0] ID_VALUE = 32'h4252_4C4D;
+  localparam bit [31:0] VERSION_VALUE = 32'h0001_0000;
+
+  // Transactions
+  typedef struct packed {
+    bit [11:0]  vrf;
+    bit         fam;
+    bit [127:0] src;
+    bit [127:0] dst;
+    bit [15:0]  sport;
+    bit [15:0]  dport;
+    bit [7:0]   proto;
+    bit [5:0]   dscp;
+  } acl_key_t;
+
+  typedef struct packed {
+    bit       vrf_exact;
+    bit [7:0] src_len;
+    bit [7:0] dst_len;
+    bit [4:0] sport_len;
+    bit [4:0] dport_len;
+    bit       proto_exact;
+    bit       dscp_exact;
+  } acl_mask_t;
+
+  typedef struct packed {
+    bit [3:0] tuple;
+    acl_key_t masked_key;
+  } acl_id_t;
+
+  typedef struct {
+    bit [3:0]  tuple;
+    acl_key_t  masked_key;
+    acl_mask_t mask;
+    bit [15:0] prio;
+    bit [15:0] rule;
+    bit [3:0]  action;
+  } acl_rule_t;
+
+  typedef struct packed {
+    bit [11:0]  vrf;
+    bit         fam;
+    bit [7:0]   len;
+    bit [127:0] pfx;
+  } route_key_t;
+
+  typedef struct {
+    int        seq;
+    bit        present;
+    bit [19:0] nh;
+  } route_event_t;
+
+  typedef struct {
+    bit [7:0]   opcode;
+    bit [15:0]  tag;
+    bit         malformed;
+    bit         invalid;
+    bit [11:0]  vrf;
+    bit         fam;
+    bit [7:0]   len;
+    bit [127:0] pfx;
+    bit [19:0]  nh;
+    bit [3:0]   tuple;
+    bit [15:0]  prio;
+    bit [15:0]  rule;
+    bit [3:0]   action;
+    acl_key_t   key;
+    acl_mask_t  mask;
+  } cmd_t;
+
+  typedef struct packed {
+    bit        route_hit;
+    bit [19:0] nh;
+    bit [7:0]  len;
+  } route_answer_t;
+
+  typedef struct packed {
+    bit        acl_hit;
+    bit [15:0] rule;
+    bit [3:0]  action;
+  } acl_answer_t;
+
+  // Field helpers
+  function automatic bit [127:0] norm_addr(bit fam, bit [127:0] addr);
+    return fam ? addr : {addr[31:0], 96'b0};
+  endfunction
+
+  function automatic bit [127:0] addr_mask(int len);
+    if (len <= 0) return '0;
+    if (len >= 128) return '1;
+    return ~(128'h0) << (128 - len);
+  endfunction
+
+  function automatic bit [15:0] port_mask(int len);
+    if (len <= 0) return '0;
+    if (len >= 16) return '1;
+    return ~(16'h0) << (16 - len);
+  endfunction
+
+  function automatic int max_len(bit fam);
+    return fam ? 128 : 32;
+  endfunction
+
+  function automatic acl_key_t acl_masked(acl_key_t key, acl_mask_t mask);
+    acl_key_t masked;
+    masked.vrf   = mask.vrf_exact ? key.vrf : '0;
+    masked.fam   = key.fam;
+    masked.src   = norm_addr(key.fam, key.src) & addr_mask(mask.src_len);
+    masked.dst   = norm_addr(key.fam, key.dst) & addr_mask(mask.dst_len);
+    masked.sport = key.sport & port_mask(mask.sport_len);
+    masked.dport = key.dport & port_mask(mask.dport_len);
+    masked.proto = mask.proto_exact ? key.proto : '0;
+    masked.dscp  = mask.dscp_exact ? key.dscp : '0;
+    return masked;
+  endfunction
+
+  function automatic route_key_t route_key(bit [11:0] vrf, bit fam, int len, bit [127:0] addr);
+    route_key_t key;
+    key.vrf = vrf;
+    key.fam = fam;
+    key.len = 8'(len);
+    key.pfx = norm_addr(fam, addr) & addr_mask(len);
+    return key;
+  endfunction
+
+  // Beat builders
+  function automatic void build_route(
+      ref bit [127:0] beats[$], input bit [7:0] opcode, input bit [15:0] tag, input bit [11:0] vrf,
+      input bit fam, input bit [7:0] len, input bit [127:0] pfx, input bit [19:0] nh);
+    bit [127:0] beat0;
+    beat0 = '0;
+    beat0[7:0] = opcode;
+    beat0[23:8] = tag;
+    beat0[39:28] = vrf;
+    beat0[40] = fam;
+    beat0[55:48] = len;
+    beat0[83:64] = nh;
+    beats = {beat0, pfx};
+  endfunction
+
+  function automatic void build_acl(
+      ref bit [127:0] beats[$], input bit [7:0] opcode, input bit [15:0] tag, input bit [3:0] tuple,
+      input acl_key_t key, input acl_mask_t mask, input bit [15:0] prio, input bit [15:0] rule,
+      input bit [3:0] action);
+    bit [127:0] beat0;
+    bit [127:0] beat3;
+    beat0 = '0;
+    beat0[7:0] = opcode;
+    beat0[23:8] = tag;
+    beat0[27:24] = tuple;
+    beat0[39:28] = key.vrf;
+    beat0[40] = key.fam;
+    beat0[63:48] = prio;
+    beat0[79:64] = rule;
+    beat0[83:80] = action;
+    beat0[95:88] = key.proto;
+    beat0[101:96] = key.dscp;
+    beat3 = '0;
+    beat3[15:0] = key.sport;
+    beat3[31:16] = key.dport;
+    beat3[39:32] = mask.src_len;
+    beat3[47:40] = mask.dst_len;
+    beat3[52:48] = mask.sport_len;
+    beat3[60:56] = mask.dport_len;
+    beat3[64] = mask.vrf_exact;
+    beat3[65] = mask.proto_exact;
+    beat3[66] = mask.dscp_exact;
+    beats = {beat0, key.src, key.dst, beat3};
+  endfunction
+
+  function automatic int beats_needed(bit [7:0] opcode);
+    case (opcode)
+      OP_ROUTE_ADD, OP_ROUTE_DEL: return 2;
+      OP_ACL_ADD, OP_ACL_DEL: return 4;
+      OP_ACL_COMMIT: return 1;
+      default: return 0;
+    endcase
+  endfunction
+
+  // Packet decode and argument checks
+  function automatic cmd_t decode(bit [127:0] beats[$]);
+    cmd_t cmd;
+    bit [127:0] beat0;
+    bit [127:0] beat3;
+    int needed;
+
+    cmd = '{default: '0};
+    beat0 = beats[0];
+    cmd.opcode = beat0[7:0];
+    cmd.tag = beat0[23:8];
+    needed = beats_needed(cmd.opcode);
+    if (needed == 0 || beats.size() != needed) begin
+      cmd.malformed = 1'b1;
+      cmd.invalid   = 1'b1;
+      return cmd;
+    end
+
+    cmd.vrf = beat0[39:28];
+    cmd.fam = beat0[40];
+    case (cmd.opcode)
+      OP_ROUTE_ADD, OP_ROUTE_DEL: begin
+        cmd.len = beat0[55:48];
+        cmd.nh  = (cmd.opcode == OP_ROUTE_ADD) ? beat0[83:64] : '0;
+        cmd.pfx = beats[1];
+        if (cmd.vrf >= NUM_VRF) cmd.invalid = 1'b1;
+        if (!cmd.fam && cmd.len > 32) cmd.invalid = 1'b1;
+        if (cmd.fam && cmd.len > 64 && cmd.len != 128) cmd.invalid = 1'b1;
+      end
+      OP_ACL_ADD, OP_ACL_DEL: begin
+        beat3 = beats[3];
+        cmd.tuple = beat0[27:24];
+        cmd.key.vrf = beat0[39:28];
+        cmd.key.fam = beat0[40];
+        cmd.key.proto = beat0[95:88];
+        cmd.key.dscp = beat0[101:96];
+        cmd.key.src = beats[1];
+        cmd.key.dst = beats[2];
+        cmd.key.sport = beat3[15:0];
+        cmd.key.dport = beat3[31:16];
+        cmd.mask.src_len = beat3[39:32];
+        cmd.mask.dst_len = beat3[47:40];
+        cmd.mask.sport_len = beat3[52:48];
+        cmd.mask.dport_len = beat3[60:56];
+        cmd.mask.vrf_exact = beat3[64];
+        cmd.mask.proto_exact = beat3[65];
+        cmd.mask.dscp_exact = beat3[66];
+        if (cmd.opcode == OP_ACL_ADD) begin
+          cmd.prio   = beat0[63:48];
+          cmd.rule   = beat0[79:64];
+          cmd.action = beat0[83:80];
+        end
+        if (cmd.vrf >= NUM_VRF) cmd.invalid = 1'b1;
+        if (cmd.tuple >= NUM_TUPLES) cmd.invalid = 1'b1;
+        if (cmd.mask.src_len > max_len(cmd.fam)) cmd.invalid = 1'b1;
+        if (cmd.mask.dst_len > max_len(cmd.fam)) cmd.invalid = 1'b1;
+        if (cmd.mask.sport_len > 16 || cmd.mask.dport_len > 16) cmd.invalid = 1'b1;
+      end
+      default: ;
+    endcase
+    return cmd;
+  endfunction
+
+  // Model state
+  route_event_t route_history[route_key_t][$];
+  int route_count_v4;
+  int route_count_v6;
+  int host_count;
+
+  acl_rule_t acl_staged[acl_id_t];
+  acl_rule_t acl_sets[int][acl_id_t];
+  acl_mask_t acl_set_masks[int][$];
+  int acl_set_after[int];
+  int acl_active_set;
+  int acl_next_set;
+  bit acl_active_version;
+  int tuple_staged_count[16];
+  int tuple_active_count[16];
+  acl_mask_t tuple_mask[16];
+
+  int status_count[5];
+  int malformed_count;
+  bit [27:0] last_error;
+
+  // Reset clears both tables, counters and the version; seq numbering carries on
+  function automatic void model_reset(int seq_now);
+    route_history.delete();
+    route_count_v4 = 0;
+    route_count_v6 = 0;
+    host_count = 0;
+    acl_staged.delete();
+    acl_sets.delete();
+    acl_set_masks.delete();
+    acl_set_after.delete();
+    acl_next_set   = 1;
+    acl_active_set = 0;
+    acl_sets[0].delete();
+    acl_set_masks[0] = {};
+    acl_set_after[seq_now] = 0;
+    acl_active_version = 1'b0;
+    foreach (tuple_staged_count[t]) begin
+      tuple_staged_count[t] = 0;
+      tuple_active_count[t] = 0;
+      tuple_mask[t] = '0;
+    end
+    model_clear_counters();
+  endfunction
+
+  function automatic void model_clear_counters();
+    foreach (status_count[s]) status_count[s] = 0;
+    malformed_count = 0;
+  endfunction
+
+  // Route table
+  function automatic bit route_present_at(route_key_t key, int seq, output bit [19:0] nh);
+    nh = '0;
+    if (!route_history.exists(key)) return 1'b0;
+    for (int i = route_history[key].size() - 1; i >= 0; i--) begin
+      if (route_history[key][i].seq <= seq) begin
+        nh = route_history[key][i].nh;
+        return route_history[key][i].present;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit route_present(route_key_t key);
+    bit [19:0] nh;
+    return route_present_at(key, 32'h7fff_ffff, nh);
+  endfunction
+
+  function automatic route_answer_t route_answer(bit [11:0] vrf, bit fam, bit [127:0] dst, int seq);
+    route_answer_t answer;
+    bit [19:0] nh;
+    answer = '0;
+    if (fam && route_present_at(route_key(vrf, fam, 128, dst), seq, nh)) begin
+      answer.route_hit = 1'b1;
+      answer.nh = nh;
+      answer.len = 8'd128;
+      return answer;
+    end
+    for (int len = fam ? 64 : 32; len >= 0; len--) begin
+      if (route_present_at(route_key(vrf, fam, len, dst), seq, nh)) begin
+        answer.route_hit = 1'b1;
+        answer.nh = nh;
+        answer.len = 8'(len);
+        return answer;
+      end
+    end
+    return answer;
+  endfunction
+
+  // ACL
+  function automatic bit tuple_holds_rules(bit [3:0] tuple);
+    return tuple_staged_count[tuple] != 0 || tuple_active_count[tuple] != 0;
+  endfunction
+
+  // One probe per tuple, as every rule of a tuple shares its mask
+  function automatic acl_answer_t acl_answer(int set, acl_key_t key, bit [3:0] default_action);
+    acl_answer_t answer;
+    acl_id_t id;
+    bit [15:0] answer_prio;
+    answer = '0;
+    answer_prio = '0;
+    answer.action = default_action;
+    for (int t = 0; t < NUM_TUPLES; t++) begin
+      if (t >= acl_set_masks[set].size()) break;
+      id.tuple = 4'(t);
+      id.masked_key = acl_masked(key, acl_set_masks[set][t]);
+      if (!acl_sets[set].exists(id)) continue;
+      if (answer.acl_hit && acl_sets[set][id].prio <= answer_prio) continue;
+      answer.acl_hit = 1'b1;
+      answer.rule = acl_sets[set][id].rule;
+      answer.action = acl_sets[set][id].action;
+      answer_prio = acl_sets[set][id].prio;
+    end
+    return answer;
+  endfunction
+
+  // Drops rule sets that no pending lookup can still use
+  function automatic void acl_prune(int oldest_set);
+    int sets[$];
+    foreach (acl_sets[i]) if (i < oldest_set && i != acl_active_set) sets.push_back(i);
+    foreach (sets[i]) begin
+      acl_sets.delete(sets[i]);
+      acl_set_masks.delete(sets[i]);
+    end
+  endfunction
+
+  // Command status against the current state
+  function automatic bit [3:0] expected_status(cmd_t cmd);
+    acl_id_t id;
+    if (cmd.invalid) return ST_INVALID;
+    case (cmd.opcode)
+      OP_ROUTE_ADD:
+      return route_present(route_key(cmd.vrf, cmd.fam, cmd.len, cmd.pfx)) ? ST_DUPLICATE : ST_OK;
+      OP_ROUTE_DEL:
+      return route_present(route_key(cmd.vrf, cmd.fam, cmd.len, cmd.pfx)) ? ST_OK : ST_NOT_FOUND;
+      OP_ACL_ADD, OP_ACL_DEL: begin
+        if (tuple_holds_rules(cmd.tuple) && tuple_mask[cmd.tuple] != cmd.mask) return ST_INVALID;
+        id.tuple = cmd.tuple;
+        id.masked_key = acl_masked(cmd.key, cmd.mask);
+        if (cmd.opcode == OP_ACL_ADD) return acl_staged.exists(id) ? ST_DUPLICATE : ST_OK;
+        return acl_staged.exists(id) ? ST_OK : ST_NOT_FOUND;
+      end
+      OP_ACL_COMMIT: return ST_OK;
+      default: return ST_INVALID;
+    endcase
+  endfunction
+
+  // Apply a completed command; only ok changes anything
+  function automatic void model_apply(cmd_t cmd, int seq, bit [3:0] status);
+    route_key_t key;
+    route_event_t event_entry;
+    acl_id_t id;
+    acl_rule_t rule;
+
+    status_count[status]++;
+    if (cmd.malformed) malformed_count++;
+    if (status != ST_OK) last_error = {status, cmd.opcode, cmd.tag};
+
+    if (status == ST_OK) begin
+      case (cmd.opcode)
+        OP_ROUTE_ADD, OP_ROUTE_DEL: begin
+          key = route_key(cmd.vrf, cmd.fam, cmd.len, cmd.pfx);
+          event_entry.seq = seq;
+          event_entry.present = (cmd.opcode == OP_ROUTE_ADD);
+          event_entry.nh = cmd.nh;
+          route_history[key].push_back(event_entry);
+          if (cmd.fam && cmd.len == 128) host_count += event_entry.present ? 1 : -1;
+          else if (cmd.fam) route_count_v6 += event_entry.present ? 1 : -1;
+          else route_count_v4 += event_entry.present ? 1 : -1;
+        end
+        OP_ACL_ADD: begin
+          if (!tuple_holds_rules(cmd.tuple)) tuple_mask[cmd.tuple] = cmd.mask;
+          id.tuple = cmd.tuple;
+          id.masked_key = acl_masked(cmd.key, cmd.mask);
+          rule.tuple = cmd.tuple;
+          rule.masked_key = id.masked_key;
+          rule.mask = cmd.mask;
+          rule.prio = cmd.prio;
+          rule.rule = cmd.rule;
+          rule.action = cmd.action;
+          acl_staged[id] = rule;
+          tuple_staged_count[cmd.tuple]++;
+        end
+        OP_ACL_DEL: begin
+          id.tuple = cmd.tuple;
+          id.masked_key = acl_masked(cmd.key, cmd.mask);
+          acl_staged.delete(id);
+          tuple_staged_count[cmd.tuple]--;
+        end
+        OP_ACL_COMMIT: begin
+          acl_sets[acl_next_set] = acl_staged;
+          acl_set_masks[acl_next_set] = {};
+          for (int t = 0; t < NUM_TUPLES; t++) acl_set_masks[acl_next_set].push_back(tuple_mask[t]);
+          acl_active_set = acl_next_set;
+          acl_next_set++;
+          acl_active_version = !acl_active_version;
+          foreach (tuple_active_count[t]) tuple_active_count[t] = tuple_staged_count[t];
+        end
+        default: ;
+      endcase
+    end
+    acl_set_after[seq] = acl_active_set;
+  endfunction
+
+  function automatic int acl_live_count(bit version);
+    return (version == acl_active_version) ? acl_sets[acl_active_set].size() : acl_staged.num();
+  endfunction
+
+endpackage

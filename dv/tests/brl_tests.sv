@@ -1,0 +1,358 @@
+// Top-level tests, selected with +TEST=<name>
+// Tests pass int values into narrow fields and ignore unused bits of helper results, which is intended
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off UNUSEDSIGNAL */
+module brl_tests;
+  import brl_ref_pkg::*;
+
+  string test_name;
+  int seed;
+  int local_errors;
+  bit stream_stop;
+  bit lookup_busy;
+  bit command_busy;
+  bit [15:0] directed_tag;
+
+  acl_key_t route_probes[$];
+  int route_probe_len[$];
+  acl_key_t acl_probes[$];
+
+  // Reporting
+  function automatic void fail(string message);
+    local_errors++;
+    brl_tb.u_sb.fail(message);
+  endfunction
+
+  function automatic void check_equal(string what, longint seen, longint expected);
+    if (seen != expected) fail($sformatf("%s: seen 0x%0h, expected 0x%0h", what, seen, expected));
+  endfunction
+
+  // Address helpers
+  function automatic bit [127:0] v4(bit [7:0] a, bit [7:0] b, bit [7:0] c, bit [7:0] d);
+    return {96'b0, a, b, c, d};
+  endfunction
+
+  function automatic bit [127:0] random_addr();
+    return {$urandom(), $urandom(), $urandom(), $urandom()};
+  endfunction
+
+  // Keeps the prefix bits of addr and randomizes the rest
+  function automatic bit [127:0] inside_prefix(bit fam, bit [127:0] addr, int len);
+    bit [127:0] keep;
+    bit [127:0] noise;
+    noise = random_addr();
+    if (fam) begin
+      keep = addr_mask(len);
+      return (addr & keep) | (noise & ~keep);
+    end
+    keep = addr_mask(len) >> 96;
+    return {noise[127:32], (addr[31:0] & keep[31:0]) | (noise[31:0] & ~keep[31:0])};
+  endfunction
+
+  function automatic int realistic_len(bit fam);
+    int pick;
+    pick = $urandom_range(99);
+    if (!fam) begin
+      if (pick < 50) return 24;
+      if (pick < 80) return $urandom_range(23, 16);
+      if (pick < 86) return $urandom_range(15, 8);
+      if (pick < 99) return $urandom_range(32, 25);
+      return $urandom_range(7, 0);
+    end
+    if (pick < 40) return 48;
+    if (pick < 60) return $urandom_range(47, 32);
+    if (pick < 85) return $urandom_range(64, 49);
+    if (pick < 97) return 128;
+    return $urandom_range(31, 0);
+  endfunction
+
+  // Bus wrappers
+  task automatic take_command_port();
+    while (command_busy) @(posedge brl_tb.clk);
+    command_busy = 1'b1;
+  endtask
+
+  task automatic route_add(input bit [11:0] vrf, input bit [127:0] pfx, input int len,
+                           input bit [19:0] nh, input bit fam = V4);
+    take_command_port();
+    brl_tb.u_cmd.route_add(.vrf(vrf), .pfx(pfx), .len(len), .nh(nh), .fam(fam));
+    command_busy = 1'b0;
+    add_route_probe(vrf, fam, pfx, len);
+  endtask
+
+  task automatic route_del(input bit [11:0] vrf, input bit [127:0] pfx, input int len,
+                           input bit fam = V4);
+    take_command_port();
+    brl_tb.u_cmd.route_del(.vrf(vrf), .pfx(pfx), .len(len), .fam(fam));
+    command_busy = 1'b0;
+  endtask
+
+  task automatic acl_stage(input int tuple, input acl_key_t key, input acl_mask_t mask,
+                           input bit [15:0] prio, input bit [15:0] rule, input bit [3:0] action);
+    take_command_port();
+    brl_tb.u_cmd.acl_stage(.tuple(tuple), .key(key), .mask(mask), .prio(prio), .rule(rule),
+                           .action(action));
+    command_busy = 1'b0;
+    acl_probes.push_back(key);
+  endtask
+
+  task automatic acl_stage_del(input int tuple, input acl_key_t key, input acl_mask_t mask);
+    take_command_port();
+    brl_tb.u_cmd.acl_stage_del(.tuple(tuple), .key(key), .mask(mask));
+    command_busy = 1'b0;
+  endtask
+
+  task automatic acl_commit();
+    take_command_port();
+    brl_tb.u_cmd.acl_commit();
+    command_busy = 1'b0;
+  endtask
+
+  task automatic send_raw(input bit [127:0] beats[$]);
+    take_command_port();
+    brl_tb.u_cmd.send(beats);
+    command_busy = 1'b0;
+  endtask
+
+  task automatic lookup(input bit [11:0] vrf, input bit fam, input bit [127:0] dst,
+                        input bit [127:0] src = '0, input bit [15:0] sport = '0,
+                        input bit [15:0] dport = '0, input bit [7:0] proto = '0,
+                        input bit [5:0] dscp = '0, input int tag = -1);
+    while (lookup_busy) @(posedge brl_tb.clk);
+    lookup_busy = 1'b1;
+    brl_tb.u_lookup.lookup(.vrf(vrf), .fam(fam), .dst(dst), .src(src), .sport(sport), .dport(dport),
+                           .proto(proto), .dscp(dscp), .tag(tag));
+    lookup_busy = 1'b0;
+  endtask
+
+  task automatic lookup_key(input acl_key_t key, input int tag = -1);
+    lookup(key.vrf, key.fam, key.dst, key.src, key.sport, key.dport, key.proto, key.dscp, tag);
+  endtask
+
+  function automatic void add_route_probe(bit [11:0] vrf, bit fam, bit [127:0] pfx, int len);
+    acl_key_t key;
+    key = '0;
+    key.vrf = vrf;
+    key.fam = fam;
+    key.dst = pfx;
+    route_probes.push_back(key);
+    route_probe_len.push_back(len);
+    if (route_probes.size() > 4096) begin
+      void'(route_probes.pop_front());
+      void'(route_probe_len.pop_front());
+    end
+  endfunction
+
+  // Registers
+  task automatic reg_read(input bit [11:0] addr, output bit [31:0] data);
+    bit [1:0] resp;
+    brl_tb.u_axil.read(addr, data, resp);
+    if (resp != 2'b00) fail($sformatf("read of 0x%03h answered %0d", addr, resp));
+  endtask
+
+  task automatic reg_expect(input bit [11:0] addr, input bit [31:0] expected, input string name);
+    bit [31:0] data;
+    reg_read(addr, data);
+    check_equal(name, data, expected);
+  endtask
+
+  task automatic reg_write(input bit [11:0] addr, input bit [31:0] data,
+                           input bit [3:0] strb = 4'hF);
+    bit [1:0] resp;
+    bit [1:0] expected;
+    expected = (addr == REG_CONTROL) ? 2'b00 : 2'b10;
+    brl_tb.u_axil.write(addr, data, resp, strb);
+    if (resp != expected)
+      fail($sformatf("write of 0x%03h answered %0d, expected %0d", addr, resp, expected));
+    if (addr == REG_CONTROL && strb[0]) brl_tb.u_sb.default_action = data[3:0];
+    if (addr == REG_CONTROL && strb[1] && data[8]) model_clear_counters();
+  endtask
+
+  // Start, drain and end
+  task automatic wait_init();
+    bit [31:0] status;
+    int polls;
+    polls = 0;
+    do begin
+      repeat (16) @(posedge brl_tb.clk);
+      reg_read(REG_STATUS, status);
+      polls++;
+    end while (!status[0] && polls < 2000);
+    if (!status[0]) fail($sformatf("STATUS.init_done never set, STATUS 0x%08h", status));
+  endtask
+
+  task automatic start();
+    brl_tb.reset_pulse(8);
+    wait_init();
+  endtask
+
+  task automatic wait_commands();
+    while (brl_tb.u_sb.completed_seq != brl_tb.u_sb.accepted_seq || command_busy)
+      @(posedge brl_tb.clk);
+  endtask
+
+  task automatic drain();
+    wait_commands();
+    while (lookup_busy || brl_tb.u_sb.waiting.size() != 0 || brl_tb.u_sb.checks.size() != 0)
+      @(posedge brl_tb.clk);
+    repeat (4) @(posedge brl_tb.clk);
+  endtask
+
+  function automatic int last_seq();
+    return brl_tb.u_sb.accepted_seq;
+  endfunction
+
+  task automatic expect_status(input int seq, input bit [3:0] status, input string what);
+    while (brl_tb.u_sb.completed_seq < seq) @(posedge brl_tb.clk);
+    if (!brl_tb.u_sb.status_of_seq.exists(seq)) fail($sformatf("%s: no completion", what));
+    else check_equal({what, " status"}, brl_tb.u_sb.status_of_seq[seq], status);
+  endtask
+
+  // Directed lookup with a hand-written expectation on top of the scoreboard
+  task automatic expect_route(input bit [11:0] vrf, input bit fam, input bit [127:0] dst,
+                              input bit hit, input bit [19:0] nh, input int len);
+    bit [15:0] tag;
+    directed_tag++;
+    tag = {1'b1, directed_tag[14:0]};
+    brl_tb.u_sb.result_of_tag.delete(tag);
+    lookup(.vrf(vrf), .fam(fam), .dst(dst), .tag(tag));
+    while (!brl_tb.u_sb.result_of_tag.exists(tag)) @(posedge brl_tb.clk);
+    if (brl_tb.u_sb.result_of_tag[tag].route.route_hit != hit ||
+        brl_tb.u_sb.result_of_tag[tag].route.nh != nh ||
+        brl_tb.u_sb.result_of_tag[tag].route.len != 8'(len))
+      fail($sformatf(
+           "lookup vrf %0d fam %0d dst %032h: route %0d/0x%05h/%0d, expected %0d/0x%05h/%0d",
+           vrf,
+           fam,
+           dst,
+           brl_tb.u_sb.result_of_tag[tag].route.route_hit,
+           brl_tb.u_sb.result_of_tag[tag].route.nh,
+           brl_tb.u_sb.result_of_tag[tag].route.len,
+           hit,
+           nh,
+           len
+           ));
+  endtask
+
+  task automatic expect_acl(input acl_key_t key, input bit hit, input bit [15:0] rule,
+                            input bit [3:0] action);
+    bit [15:0] tag;
+    directed_tag++;
+    tag = {1'b1, directed_tag[14:0]};
+    brl_tb.u_sb.result_of_tag.delete(tag);
+    lookup_key(key, tag);
+    while (!brl_tb.u_sb.result_of_tag.exists(tag)) @(posedge brl_tb.clk);
+    if (brl_tb.u_sb.result_of_tag[tag].acl.acl_hit != hit ||
+        brl_tb.u_sb.result_of_tag[tag].acl.rule != rule ||
+        brl_tb.u_sb.result_of_tag[tag].acl.action != action)
+      fail($sformatf(
+           "acl lookup tag 0x%04h: %0d/0x%04h/%0d, expected %0d/0x%04h/%0d",
+           tag,
+           brl_tb.u_sb.result_of_tag[tag].acl.acl_hit,
+           brl_tb.u_sb.result_of_tag[tag].acl.rule,
+           brl_tb.u_sb.result_of_tag[tag].acl.action,
+           hit,
+           rule,
+           action
+           ));
+  endtask
+
+  // Background lookups near the prefixes and rules in use
+  task automatic lookup_stream();
+    while (!stream_stop) begin
+      int pick;
+      acl_key_t key;
+      pick = $urandom_range(99);
+      if (acl_probes.size() != 0 && (pick < 40 || route_probes.size() == 0)) begin
+        key = acl_probes[$urandom_range(acl_probes.size()-1)];
+        if ($urandom_range(3) == 0) key.sport = 16'($urandom());
+        if ($urandom_range(3) == 0) key.dst[7:0] = 8'($urandom());
+        if ($urandom_range(7) == 0) key.vrf = 12'($urandom_range(NUM_VRF - 1));
+      end else if (route_probes.size() != 0) begin
+        int index;
+        index = $urandom_range(route_probes.size() - 1);
+        key = route_probes[index];
+        key.dst = inside_prefix(key.fam, key.dst, route_probe_len[index] + $urandom_range(8));
+        key.src = random_addr();
+      end else begin
+        key = '0;
+        key.vrf = 12'($urandom_range(7));
+        key.fam = 1'($urandom());
+        key.dst = random_addr();
+      end
+      if ($urandom_range(199) == 0) key.vrf = 12'(NUM_VRF + $urandom_range(4095 - NUM_VRF));
+      lookup_key(key);
+    end
+  endtask
+
+  task automatic finish();
+    drain();
+    $display("summary: %0d lookups, %0d results checked, %0d commands, %0d table full",
+             brl_tb.u_sb.lookups_accepted, brl_tb.u_sb.results_checked, brl_tb.u_sb.completed_seq,
+             brl_tb.u_sb.full_count);
+    if (brl_tb.u_sb.latency_samples != 0)
+      $display(
+          "latency: %0d to %0d clocks over %0d unobstructed lookups",
+          brl_tb.u_sb.latency_min,
+          brl_tb.u_sb.latency_max,
+          brl_tb.u_sb.latency_samples
+      );
+    if (brl_tb.u_sb.errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("reason: %0d errors, first one printed above", brl_tb.u_sb.errors);
+      $display("TEST FAILED");
+    end
+    $finish;
+  endtask
+
+  `include "brl_tests_route.svh"
+  `include "brl_tests_acl.svh"
+  `include "brl_tests_port.svh"
+  `include "brl_tests_perf.svh"
+
+  // Dispatch
+  initial begin
+    local_errors = 0;
+    stream_stop = 1'b0;
+    lookup_busy = 1'b0;
+    command_busy = 1'b0;
+    directed_tag = '0;
+    seed = 1;
+    void'($value$plusargs("SEED=%d", seed));
+    process::self().srandom(seed);
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "init_regs";
+    $display("test %s seed %0d build %s", test_name, seed, LARGE_BUILD ? "large" : "small");
+
+    case (test_name)
+      "init_regs": test_init_regs();
+      "route_directed": test_route_directed();
+      "route_delete_corner": test_route_delete_corner();
+      "route_grow_race": test_route_grow_race();
+      "v4_v6_host_alias": test_v4_v6_host_alias();
+      "route_random": test_route_random();
+      "acl_basic": test_acl_basic();
+      "acl_fill": test_acl_fill();
+      "cmd_errors": test_cmd_errors();
+      "latency_throughput": test_latency_throughput();
+      "reset_traffic": test_reset_traffic();
+      "perf_route": test_perf_route();
+      "perf_acl": test_perf_acl();
+      "perf_route_mix": test_perf_route_mix();
+      "perf_acl_load": test_perf_acl_load();
+      "cap_host": test_cap_host();
+      "cap_acl": test_cap_acl();
+      "cap_v6_48": test_cap_v6_48();
+      "route_flap": test_route_flap();
+      "rotated_fill": test_rotated_fill();
+      default: begin
+        $display("reason: unknown test %s", test_name);
+        $display("TEST FAILED");
+        $finish;
+      end
+    endcase
+    finish();
+  end
+
+endmodule
