@@ -1,0 +1,669 @@
+// Route update engine. Each command walks the trie (or the host buckets for a
+// /128), plans its copy-on-write, reserves every new array, writes them while
+// lookups keep running, and then makes the change visible with one word write.
+// The old arrays go to the allocator's quarantine after the commit has been
+// performed, and only then is the command completed.
+module brl_lpm_upd
+  import brl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Commands and completions
+    input  logic       cmd_lpmupd_valid,
+    input  route_cmd_t cmd_lpmupd_cmd,
+    output logic       lpmupd_cmd_ready,
+    output logic       lpmupd_cmd_done_valid,
+    output status_e    lpmupd_cmd_done_status,
+    input  logic       cmd_lpmupd_done_ready,
+
+    // Walks
+    output logic        lpmupd_key_walk_valid,
+    output walk_req_t   lpmupd_key_walk,
+    input  logic        key_lpmupd_walk_ready,
+    input  logic        pipe_lpmupd_walk_root_valid,
+    input  root_entry_t pipe_lpmupd_walk_root,
+    input  logic        pipe_lpmupd_walk_node_valid,
+    input  walk_node_t  pipe_lpmupd_walk_node,
+    input  logic        pipe_lpmupd_walk_host_valid,
+    input  walk_host_t  pipe_lpmupd_walk_host,
+    input  logic        pipe_lpmupd_walk_done,
+
+    // Bank requests
+    output logic                       lpmupd_arb_root_valid,
+    output root_acc_t                  lpmupd_arb_root,
+    input  logic                       arb_lpmupd_root_grant,
+    output logic      [NUM_LEVELS-1:0] lpmupd_arb_node_valid,
+    output node_acc_t [NUM_LEVELS-1:0] lpmupd_arb_node,
+    input  logic      [NUM_LEVELS-1:0] arb_lpmupd_node_grant,
+    output logic                       lpmupd_arb_res_valid,
+    output res_acc_t                   lpmupd_arb_res,
+    input  logic                       arb_lpmupd_res_grant,
+    output logic      [ HOST_WAYS-1:0] lpmupd_arb_host_valid,
+    output host_acc_t [ HOST_WAYS-1:0] lpmupd_arb_host,
+    input  logic      [ HOST_WAYS-1:0] arb_lpmupd_host_grant,
+
+    // Bank read data
+    // verilator lint_off UNUSEDSIGNAL
+    // We take the root entry from the walk and never read the root bank.
+    input root_entry_t                   pipe_upd_root_rdata,
+    // verilator lint_on UNUSEDSIGNAL
+    input node_word_t   [NUM_LEVELS-1:0] pipe_upd_node_rdata,
+    input res_word_t                     pipe_upd_res_rdata,
+    input host_bucket_t [ HOST_WAYS-1:0] pipe_upd_host_rdata,
+
+    // Allocator
+    output logic        lpmupd_alloc_req_valid,
+    output alloc_req_t  lpmupd_alloc_req,
+    input  logic        alloc_lpmupd_req_ready,
+    input  logic        alloc_lpmupd_rsp_valid,
+    input  alloc_rsp_t  alloc_lpmupd_rsp,
+    output logic        lpmupd_alloc_free_valid,
+    output alloc_free_t lpmupd_alloc_free,
+    input  logic        alloc_lpmupd_free_ready,
+
+    // Status
+    output logic       lpmupd_init_done,
+    output logic       lpmupd_busy,
+    output lpm_stats_t lpmupd_cmd_stats
+);
+
+  typedef enum logic [3:0] {
+    ST_INIT,
+    ST_IDLE,
+    ST_WALK,
+    ST_WALK_WAIT,
+    ST_PLAN,
+    ST_HOST,
+    ST_RESERVE,
+    ST_UNDO,
+    ST_WRITE,
+    ST_COMMIT,
+    ST_FREE,
+    ST_DONE
+  } upd_state_e;
+
+  upd_state_e state_q;
+  route_cmd_t cmd_q;
+  status_e    status_q;
+  logic       host_cmd;
+
+  assign host_cmd = (cmd_q.fam == FAM_V6) && (cmd_q.len == LEN_W'(ADDR_W));
+
+  function automatic logic [ALLOC_BANK_W-1:0] lowest_bank(input logic [ALLOC_BANKS-1:0] banks);
+    for (int b = 0; b < ALLOC_BANKS; b++) begin
+      if (banks[b]) begin
+        return ALLOC_BANK_W'(b);
+      end
+    end
+    return '0;
+  endfunction
+
+  // Planner
+  logic                                             walk_start;
+  logic                                             plan_start;
+  logic                                             plan_done;
+  logic                                             plan_early;
+  status_e                                          plan_status;
+  logic        [ ALLOC_BANKS-1:0]                   plan_alloc_need;
+  logic        [ ALLOC_BANKS-1:0][ALLOC_SIZE_W-1:0] plan_alloc_size;
+  logic        [ ALLOC_BANKS-1:0]                   plan_free_need;
+  logic        [ ALLOC_BANKS-1:0][ ALLOC_PTR_W-1:0] plan_free_ptr;
+  logic        [ ALLOC_BANKS-1:0][ALLOC_SIZE_W-1:0] plan_free_size;
+  logic        [ ALLOC_BANKS-1:0]                   plan_free_refill;
+  logic                                             plan_copy_en;
+  logic                                             plan_copy_res;
+  logic        [             3:0]                   plan_copy_level;
+  logic                                             plan_copy_insert;
+  logic        [ ALLOC_PTR_W-1:0]                   plan_copy_old_ptr;
+  logic        [ALLOC_SIZE_W-1:0]                   plan_copy_old_size;
+  logic        [ALLOC_SIZE_W-1:0]                   plan_copy_rank;
+  logic        [  NUM_LEVELS-1:0]                   plan_grow_single;
+  logic                                             plan_grow_res;
+  logic        [             3:0]                   plan_target_level;
+  logic        [             4:0]                   plan_target_pos;
+  logic                                             plan_commit_root;
+  logic        [             3:0]                   plan_commit_level;
+  logic        [  NODE_PTR_W-1:0]                   plan_commit_addr;
+  node_word_t                                       plan_commit_node;
+  root_entry_t                                      plan_commit_root_word;
+  logic                                             plan_fill_child;
+  logic                                             plan_fill_res;
+  logic        [ALLOC_BANK_W-1:0]                   plan_fill_bank;
+
+  assign walk_start = (state_q == ST_IDLE) && cmd_lpmupd_valid && lpmupd_cmd_ready;
+  assign plan_start = (state_q == ST_WALK_WAIT) && pipe_lpmupd_walk_done && !host_cmd;
+
+  brl_lpm_plan u_plan (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .walk_start                 (walk_start),
+      .pipe_lpmupd_walk_root_valid(pipe_lpmupd_walk_root_valid),
+      .pipe_lpmupd_walk_root      (pipe_lpmupd_walk_root),
+      .pipe_lpmupd_walk_node_valid(pipe_lpmupd_walk_node_valid),
+      .pipe_lpmupd_walk_node      (pipe_lpmupd_walk_node),
+      .cmd_del                    (cmd_q.del),
+      .cmd_len                    (cmd_q.len),
+      .cmd_pfx                    (cmd_q.pfx),
+      .cmd_nh                     (cmd_q.nh),
+      .plan_start                 (plan_start),
+      .plan_done                  (plan_done),
+      .plan_early                 (plan_early),
+      .plan_status                (plan_status),
+      .plan_alloc_need            (plan_alloc_need),
+      .plan_alloc_size            (plan_alloc_size),
+      .plan_free_need             (plan_free_need),
+      .plan_free_ptr              (plan_free_ptr),
+      .plan_free_size             (plan_free_size),
+      .plan_free_refill           (plan_free_refill),
+      .plan_copy_en               (plan_copy_en),
+      .plan_copy_res              (plan_copy_res),
+      .plan_copy_level            (plan_copy_level),
+      .plan_copy_insert           (plan_copy_insert),
+      .plan_copy_old_ptr          (plan_copy_old_ptr),
+      .plan_copy_old_size         (plan_copy_old_size),
+      .plan_copy_rank             (plan_copy_rank),
+      .plan_grow_single           (plan_grow_single),
+      .plan_grow_res              (plan_grow_res),
+      .plan_target_level          (plan_target_level),
+      .plan_target_pos            (plan_target_pos),
+      .plan_commit_root           (plan_commit_root),
+      .plan_commit_level          (plan_commit_level),
+      .plan_commit_addr           (plan_commit_addr),
+      .plan_commit_node           (plan_commit_node),
+      .plan_commit_root_word      (plan_commit_root_word),
+      .plan_fill_child            (plan_fill_child),
+      .plan_fill_res              (plan_fill_res),
+      .plan_fill_bank             (plan_fill_bank)
+  );
+
+  // Reservations
+  logic       [ ALLOC_BANKS-1:0]                  resv_pending_q;
+  logic       [ ALLOC_BANKS-1:0]                  resv_issued_q;
+  logic       [ ALLOC_BANKS-1:0]                  resv_ok_q;
+  logic                                           resv_fail_q;
+  logic       [ ALLOC_BANKS-1:0][ALLOC_PTR_W-1:0] ptr_q;
+  logic                                           alloc_valid_q;
+  alloc_req_t                                     alloc_req_q;
+  logic                                           alloc_load;
+  logic       [ALLOC_BANK_W-1:0]                  alloc_bank;
+  logic       [ALLOC_BANK_W-1:0]                  rsp_bank;
+  logic                                           resv_settled;
+  logic       [ ALLOC_BANKS-1:0]                  issued_n;
+
+  assign alloc_bank = lowest_bank(resv_pending_q);
+  assign rsp_bank = lowest_bank(resv_issued_q);
+  assign alloc_load   = (state_q == ST_RESERVE) && !resv_fail_q && (resv_pending_q != '0) &&
+      (!alloc_valid_q || alloc_lpmupd_req_ready);
+  assign resv_settled = (resv_pending_q == '0 || resv_fail_q) && (resv_issued_q == '0) &&
+      !alloc_valid_q;
+
+  always_comb begin
+    issued_n = resv_issued_q;
+    if (alloc_lpmupd_rsp_valid) begin
+      issued_n[rsp_bank] = 1'b0;
+    end
+    if (alloc_load) begin
+      issued_n[alloc_bank] = 1'b1;
+    end
+  end
+
+  assign lpmupd_alloc_req_valid = alloc_valid_q;
+  assign lpmupd_alloc_req = alloc_req_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resv_pending_q <= '0;
+      resv_issued_q  <= '0;
+      resv_ok_q      <= '0;
+      resv_fail_q    <= 1'b0;
+      alloc_valid_q  <= 1'b0;
+      alloc_req_q    <= '0;
+    end else begin
+      resv_issued_q <= issued_n;
+
+      if (state_q == ST_PLAN && plan_done) begin
+        resv_pending_q <= plan_alloc_need;
+        resv_ok_q      <= '0;
+        resv_fail_q    <= 1'b0;
+      end else begin
+        if (alloc_load) begin
+          resv_pending_q[alloc_bank] <= 1'b0;
+        end
+        if (alloc_lpmupd_rsp_valid && alloc_lpmupd_rsp.ok) begin
+          resv_ok_q[rsp_bank] <= 1'b1;
+        end
+        if (alloc_lpmupd_rsp_valid && !alloc_lpmupd_rsp.ok) begin
+          resv_fail_q <= 1'b1;
+        end
+      end
+
+      if (alloc_load) begin
+        alloc_valid_q          <= 1'b1;
+        alloc_req_q.bank       <= alloc_bank;
+        alloc_req_q.size       <= plan_alloc_size[alloc_bank];
+        alloc_req_q.for_delete <= cmd_q.del;
+      end else if (alloc_lpmupd_req_ready) begin
+        alloc_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_lpmupd_rsp_valid) begin
+      ptr_q[rsp_bank] <= alloc_lpmupd_rsp.ptr;
+    end
+  end
+
+  // Words of a new path, built from the reserved pointers
+  node_word_t [NUM_LEVELS-1:0] grow_word;
+
+  always_comb begin
+    for (int level = 0; level < NUM_LEVELS; level++) begin
+      grow_word[level] = '0;
+      if (4'(level) == plan_target_level) begin
+        grow_word[level].ibm[plan_target_pos] = 1'b1;
+        grow_word[level].res_ptr              = RES_SLOT_W'(ptr_q[RES_BANK]);
+      end else begin
+        grow_word[level].ebm[addr_nibble(cmd_q.pfx, level)] = 1'b1;
+        grow_word[level].child_ptr = NODE_PTR_W'(ptr_q[(level+1)%NUM_LEVELS]);
+      end
+    end
+  end
+
+  // Array copy
+  logic                         copy_start;
+  logic                         copy_go;
+  logic                         copy_cancel;
+  logic                         copy_idle;
+  logic                         copy_node_valid;
+  node_acc_t                    copy_node;
+  logic                         copy_node_grant;
+  logic                         copy_res_valid;
+  res_acc_t                     copy_res_acc;
+  logic                         copy_res_grant;
+  logic      [ALLOC_BANK_W-1:0] copy_bank;
+
+  assign copy_start  = (state_q == ST_PLAN) && plan_done && !plan_early && plan_copy_en;
+  assign copy_go     = state_q == ST_WRITE;
+  assign copy_cancel = state_q == ST_UNDO;
+  assign copy_bank   = plan_copy_res ? ALLOC_BANK_W'(RES_BANK) : ALLOC_BANK_W'(plan_copy_level);
+
+  brl_lpm_copy u_copy (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .copy_start         (copy_start),
+      .copy_res           (plan_copy_res),
+      .copy_level         (plan_copy_level),
+      .copy_insert        (plan_copy_insert),
+      .copy_old_ptr       (plan_copy_old_ptr),
+      .copy_old_size      (plan_copy_old_size),
+      .copy_rank          (plan_copy_rank),
+      .copy_go            (copy_go),
+      .copy_cancel        (copy_cancel),
+      .copy_new_ptr       (ptr_q[copy_bank]),
+      .copy_insert_node   (grow_word[plan_copy_level]),
+      .copy_insert_nh     (cmd_q.nh),
+      .copy_idle          (copy_idle),
+      .copy_node_valid    (copy_node_valid),
+      .copy_node          (copy_node),
+      .copy_node_grant    (copy_node_grant),
+      .copy_res_valid     (copy_res_valid),
+      .copy_res_acc       (copy_res_acc),
+      .copy_res_grant     (copy_res_grant),
+      .pipe_upd_node_rdata(pipe_upd_node_rdata),
+      .pipe_upd_res_rdata (pipe_upd_res_rdata)
+  );
+
+  // Host routes
+  logic                      host_start;
+  logic                      host_done;
+  status_e                   host_status;
+  logic      [HOST_WAYS-1:0] host_valid;
+  host_acc_t [HOST_WAYS-1:0] host_acc;
+  logic      [HOST_WAYS-1:0] host_grant;
+
+  assign host_start = (state_q == ST_WALK_WAIT) && pipe_lpmupd_walk_done && host_cmd;
+
+  brl_lpm_host u_host (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .pipe_lpmupd_walk_host_valid(pipe_lpmupd_walk_host_valid),
+      .pipe_lpmupd_walk_host      (pipe_lpmupd_walk_host),
+      .host_start                 (host_start),
+      .cmd_del                    (cmd_q.del),
+      .cmd_vrf                    (cmd_q.vrf),
+      .cmd_pfx                    (cmd_q.pfx),
+      .cmd_nh                     (cmd_q.nh),
+      .host_done                  (host_done),
+      .host_status                (host_status),
+      .host_valid                 (host_valid),
+      .host_acc                   (host_acc),
+      .host_grant                 (host_grant),
+      .pipe_upd_host_rdata        (pipe_upd_host_rdata)
+  );
+
+  // Single-word arrays of a new path
+  logic        [NUM_LEVELS-1:0] single_pend_q;
+  logic                         res_single_pend_q;
+
+  // Commit word
+  logic                         commit_valid_q;
+  node_word_t                   commit_node;
+  root_entry_t                  commit_root_word;
+
+  node_word_t                   commit_node_q;
+  root_entry_t                  commit_root_word_q;
+
+  always_comb begin
+    commit_node      = plan_commit_node;
+    commit_root_word = plan_commit_root_word;
+    if (plan_fill_child) begin
+      commit_node.child_ptr     = NODE_PTR_W'(ptr_q[plan_fill_bank]);
+      commit_root_word.node_ptr = NODE_PTR_W'(ptr_q[plan_fill_bank]);
+    end
+    if (plan_fill_res) begin
+      commit_node.res_ptr = RES_SLOT_W'(ptr_q[RES_BANK]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == ST_WRITE) begin
+      commit_node_q      <= commit_node;
+      commit_root_word_q <= commit_root_word;
+    end
+  end
+
+  // Frees
+  logic        [ ALLOC_BANKS-1:0] free_pend_q;
+  logic                           free_valid_q;
+  alloc_free_t                    free_q;
+  logic                           free_load;
+  logic        [ALLOC_BANK_W-1:0] free_bank;
+
+  assign free_bank = lowest_bank(free_pend_q);
+  assign free_load = (state_q == ST_FREE || state_q == ST_UNDO) && (free_pend_q != '0) &&
+      (!free_valid_q || alloc_lpmupd_free_ready);
+
+  assign lpmupd_alloc_free_valid = free_valid_q;
+  assign lpmupd_alloc_free = free_q;
+
+  // Clearing after reset
+  logic [  ROOT_AW-1:0]              init_root_addr_q;
+  logic                              init_root_done_q;
+  logic [HOST_WAYS-1:0][HOST_AW-1:0] init_host_addr_q;
+  logic [HOST_WAYS-1:0]              init_host_done_q;
+  logic                              init_root_valid;
+  logic [HOST_WAYS-1:0]              init_host_valid;
+
+  assign init_root_valid = (state_q == ST_INIT) && !init_root_done_q;
+  assign init_host_valid = (state_q == ST_INIT) ? ~init_host_done_q : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_root_addr_q <= '0;
+      init_root_done_q <= 1'b0;
+      init_host_addr_q <= '0;
+      init_host_done_q <= '0;
+    end else begin
+      if (init_root_valid && arb_lpmupd_root_grant) begin
+        init_root_addr_q <= init_root_addr_q + 1'b1;
+        init_root_done_q <= init_root_addr_q == ROOT_AW'(ROOT_ENTRIES - 1);
+      end
+      for (int way = 0; way < HOST_WAYS; way++) begin
+        if (init_host_valid[way] && arb_lpmupd_host_grant[way]) begin
+          init_host_addr_q[way] <= init_host_addr_q[way] + 1'b1;
+          init_host_done_q[way] <= init_host_addr_q[way] == HOST_AW'(HOST_BUCKETS - 1);
+        end
+      end
+    end
+  end
+
+  // Bank ports
+  logic [NUM_LEVELS-1:0] copy_node_sel;
+  logic [NUM_LEVELS-1:0] single_sel;
+  logic [NUM_LEVELS-1:0] commit_node_sel;
+  logic                  commit_root_sel;
+  logic                  single_res_sel;
+  logic                  commit_grant;
+
+  always_comb begin
+    for (int level = 0; level < NUM_LEVELS; level++) begin
+      copy_node_sel[level] = copy_node_valid && (plan_copy_level == 4'(level));
+      single_sel[level] = single_pend_q[level] && !copy_node_sel[level];
+      commit_node_sel[level] = commit_valid_q && !plan_commit_root &&
+          (plan_commit_level == 4'(level)) && !copy_node_sel[level] && !single_sel[level];
+
+      lpmupd_arb_node_valid[level] = copy_node_sel[level] || single_sel[level] ||
+          commit_node_sel[level];
+      if (copy_node_sel[level]) begin
+        lpmupd_arb_node[level] = copy_node;
+      end else if (single_sel[level]) begin
+        lpmupd_arb_node[level].we    = 1'b1;
+        lpmupd_arb_node[level].addr  = NODE_PTR_W'(ptr_q[level]);
+        lpmupd_arb_node[level].wdata = grow_word[level];
+      end else begin
+        lpmupd_arb_node[level].we    = 1'b1;
+        lpmupd_arb_node[level].addr  = plan_commit_addr;
+        lpmupd_arb_node[level].wdata = commit_node_q;
+      end
+    end
+    copy_node_grant      = (arb_lpmupd_node_grant & copy_node_sel) != '0;
+
+    single_res_sel       = res_single_pend_q && !copy_res_valid;
+    lpmupd_arb_res_valid = copy_res_valid || single_res_sel;
+    if (copy_res_valid) begin
+      lpmupd_arb_res = copy_res_acc;
+    end else begin
+      lpmupd_arb_res         = '0;
+      lpmupd_arb_res.addr    = RES_AW'(ptr_q[RES_BANK][ALLOC_PTR_W-1:2]);
+      lpmupd_arb_res.wdata   = {RES_LANES{cmd_q.nh}};
+      lpmupd_arb_res.lane_we = RES_LANES'(1) << ptr_q[RES_BANK][1:0];
+    end
+    copy_res_grant = arb_lpmupd_res_grant && copy_res_valid;
+
+    commit_root_sel = commit_valid_q && plan_commit_root;
+    lpmupd_arb_root_valid = init_root_valid || commit_root_sel;
+    lpmupd_arb_root.we = 1'b1;
+    lpmupd_arb_root.addr = init_root_valid ? init_root_addr_q : {cmd_q.vrf[ROOT_AW-2:0], cmd_q.fam};
+    lpmupd_arb_root.wdata = init_root_valid ? '0 : commit_root_word_q;
+
+    commit_grant = commit_root_sel ? arb_lpmupd_root_grant :
+        ((arb_lpmupd_node_grant & commit_node_sel) != '0);
+
+    for (int way = 0; way < HOST_WAYS; way++) begin
+      lpmupd_arb_host_valid[way] = init_host_valid[way] || host_valid[way];
+      if (init_host_valid[way]) begin
+        lpmupd_arb_host[way]      = '0;
+        lpmupd_arb_host[way].we   = 1'b1;
+        lpmupd_arb_host[way].addr = init_host_addr_q[way];
+      end else begin
+        lpmupd_arb_host[way] = host_acc[way];
+      end
+    end
+    host_grant = arb_lpmupd_host_grant & ~init_host_valid;
+  end
+
+  // Command sequence
+  logic write_settled;
+
+  assign write_settled = copy_idle && (single_pend_q == '0) && !res_single_pend_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q           <= ST_INIT;
+      cmd_q             <= '0;
+      status_q          <= STATUS_OK;
+      single_pend_q     <= '0;
+      res_single_pend_q <= 1'b0;
+      commit_valid_q    <= 1'b0;
+      free_pend_q       <= '0;
+      free_valid_q      <= 1'b0;
+      free_q            <= '0;
+      lpmupd_init_done  <= 1'b0;
+    end else begin
+      // Single writes retire on their grants
+      for (int level = 0; level < NUM_LEVELS; level++) begin
+        if (single_sel[level] && arb_lpmupd_node_grant[level]) begin
+          single_pend_q[level] <= 1'b0;
+        end
+      end
+      if (single_res_sel && arb_lpmupd_res_grant) begin
+        res_single_pend_q <= 1'b0;
+      end
+
+      // Free requests, one bank at a time
+      if (free_load) begin
+        free_pend_q[free_bank] <= 1'b0;
+        free_valid_q           <= 1'b1;
+        free_q.bank            <= free_bank;
+        if (state_q == ST_UNDO) begin
+          free_q.ptr        <= ptr_q[free_bank];
+          free_q.size       <= plan_alloc_size[free_bank];
+          free_q.quarantine <= 1'b0;
+          free_q.refill     <= 1'b0;
+        end else begin
+          free_q.ptr        <= plan_free_ptr[free_bank];
+          free_q.size       <= plan_free_size[free_bank];
+          free_q.quarantine <= 1'b1;
+          free_q.refill     <= plan_free_refill[free_bank];
+        end
+      end else if (alloc_lpmupd_free_ready) begin
+        free_valid_q <= 1'b0;
+      end
+
+      unique case (state_q)
+        ST_INIT: begin
+          if (init_root_done_q && init_host_done_q == '1) begin
+            lpmupd_init_done <= 1'b1;
+            state_q          <= ST_IDLE;
+          end
+        end
+
+        ST_IDLE: begin
+          if (cmd_lpmupd_valid) begin
+            cmd_q   <= cmd_lpmupd_cmd;
+            state_q <= ST_WALK;
+          end
+        end
+
+        ST_WALK: begin
+          if (key_lpmupd_walk_ready) begin
+            state_q <= ST_WALK_WAIT;
+          end
+        end
+
+        ST_WALK_WAIT: begin
+          if (pipe_lpmupd_walk_done) begin
+            state_q <= host_cmd ? ST_HOST : ST_PLAN;
+          end
+        end
+
+        ST_HOST: begin
+          if (host_done) begin
+            status_q <= host_status;
+            state_q  <= ST_DONE;
+          end
+        end
+
+        ST_PLAN: begin
+          if (plan_done) begin
+            status_q <= plan_status;
+            state_q  <= plan_early ? ST_DONE : ST_RESERVE;
+          end
+        end
+
+        ST_RESERVE: begin
+          if (resv_settled) begin
+            if (resv_fail_q) begin
+              free_pend_q <= resv_ok_q;
+              state_q     <= ST_UNDO;
+            end else begin
+              single_pend_q     <= plan_grow_single;
+              res_single_pend_q <= plan_grow_res;
+              state_q           <= ST_WRITE;
+            end
+          end
+        end
+
+        // Commit after every new-array write is performed
+        ST_WRITE: begin
+          if (write_settled) begin
+            commit_valid_q <= 1'b1;
+            state_q        <= ST_COMMIT;
+          end
+        end
+
+        ST_COMMIT: begin
+          if (commit_grant) begin
+            commit_valid_q <= 1'b0;
+            free_pend_q    <= plan_free_need;
+            state_q        <= ST_FREE;
+          end
+        end
+
+        ST_UNDO: begin
+          if (free_pend_q == '0 && !free_valid_q && copy_idle) begin
+            status_q <= STATUS_TABLE_FULL;
+            state_q  <= ST_DONE;
+          end
+        end
+
+        ST_FREE: begin
+          if (free_pend_q == '0 && !free_valid_q) begin
+            status_q <= STATUS_OK;
+            state_q  <= ST_DONE;
+          end
+        end
+
+        ST_DONE: begin
+          if (cmd_lpmupd_done_ready) begin
+            state_q <= ST_IDLE;
+          end
+        end
+
+        default: state_q <= ST_IDLE;
+      endcase
+    end
+  end
+
+  assign lpmupd_cmd_ready       = (state_q == ST_IDLE);
+  assign lpmupd_busy            = (state_q != ST_IDLE) && (state_q != ST_INIT);
+  assign lpmupd_cmd_done_valid  = (state_q == ST_DONE);
+  assign lpmupd_cmd_done_status = status_q;
+
+  always_comb begin
+    lpmupd_key_walk_valid = state_q == ST_WALK;
+    lpmupd_key_walk.vrf   = cmd_q.vrf;
+    lpmupd_key_walk.fam   = cmd_q.fam;
+    lpmupd_key_walk.addr  = cmd_q.pfx;
+    lpmupd_key_walk.len   = cmd_q.len;
+  end
+
+  // Route counts
+  logic count_up;
+  logic count_down;
+
+  assign count_up   = lpmupd_cmd_done_valid && cmd_lpmupd_done_ready && (status_q == STATUS_OK) &&
+      !cmd_q.del;
+  assign count_down = lpmupd_cmd_done_valid && cmd_lpmupd_done_ready && (status_q == STATUS_OK) &&
+      cmd_q.del;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lpmupd_cmd_stats <= '0;
+    end else if (count_up || count_down) begin
+      if (host_cmd) begin
+        lpmupd_cmd_stats.host_routes <= count_up ? lpmupd_cmd_stats.host_routes + 1'b1 :
+            lpmupd_cmd_stats.host_routes - 1'b1;
+      end else if (cmd_q.fam == FAM_V6) begin
+        lpmupd_cmd_stats.routes_v6 <= count_up ? lpmupd_cmd_stats.routes_v6 + 1'b1 :
+            lpmupd_cmd_stats.routes_v6 - 1'b1;
+      end else begin
+        lpmupd_cmd_stats.routes_v4 <= count_up ? lpmupd_cmd_stats.routes_v4 + 1'b1 :
+            lpmupd_cmd_stats.routes_v4 - 1'b1;
+      end
+    end
+  end
+
+endmodule
