@@ -1,0 +1,296 @@
+// Assertions for brl_acl_upd, bound into every instance
+module brl_acl_upd_chk
+  import brl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic     cmd_aclupd_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the opcode is checked here.
+    input acl_cmd_t cmd_aclupd_cmd,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic     aclupd_cmd_ready,
+
+    input logic    aclupd_cmd_done_valid,
+    input status_e aclupd_cmd_done_status,
+    input logic    cmd_aclupd_done_ready,
+
+    input logic        [NUM_TUPLES-1:0][1:0] aclupd_arb_valid,
+    input acl_acc_t    [NUM_TUPLES-1:0][1:0] aclupd_arb_acc,
+    input logic        [NUM_TUPLES-1:0][1:0] arb_aclupd_grant,
+    input acl_bucket_t [NUM_TUPLES-1:0][1:0] probe_aclupd_rdata,
+
+    input acl_stash_t [NUM_TUPLES-1:0] aclupd_probe_stash,
+    input logic                        aclupd_version,
+
+    input logic aclupd_init_done,
+    input logic aclupd_cleanup
+);
+
+  localparam int SINCE_W = 8;
+  localparam int TUPLE_IDX_W = NUM_TUPLES > 1 ? $clog2(NUM_TUPLES) : 1;
+
+  // Bank contents as written through the grants. The checker keeps its own
+  // copy because the banks live in brl_acl_probe.
+  acl_bucket_t                                   shadow_q      [NUM_TUPLES][2][ACL_BUCKETS];
+  logic        [NUM_TUPLES-1:0][1:0]             read_return_q;
+  logic        [NUM_TUPLES-1:0][1:0][ACL_AW-1:0] read_addr_q;
+  logic        [   SINCE_W-1:0]                  since_flip_q;
+  logic                                          commit_open_q;
+  logic                                          cmd_open_q;
+  logic        [NUM_TUPLES-1:0][1:0]             command_write;
+  logic                                          cmd_accept;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  function automatic logic [1:0] only_inactive();
+    return aclupd_version ? 2'b01 : 2'b10;
+  endfunction
+
+  // Equal apart from the inactive live bit
+  function automatic logic same_active(input acl_entry_t prior, input acl_entry_t written);
+    acl_entry_t masked_prior;
+    acl_entry_t masked_written;
+    masked_prior = prior;
+    masked_written = written;
+    masked_prior.live[!aclupd_version] = 1'b0;
+    masked_written.live[!aclupd_version] = 1'b0;
+    return masked_prior == masked_written;
+  endfunction
+
+  // An identical copy in the entry's other home bucket or in the stash
+  function automatic logic copy_elsewhere(input logic [TUPLE_IDX_W-1:0] tuple, input logic way,
+                                          input acl_entry_t entry);
+    acl_bucket_t other;
+    logic        found;
+    other = shadow_q[tuple][!way][acl_hash(entry.key, !way)];
+    found = 1'b0;
+    for (int slot = 0; slot < ACL_ENTRIES; slot++) begin
+      found |= other[slot] == entry;
+    end
+    for (int slot = 0; slot < STASH_ENTRIES; slot++) begin
+      found |= aclupd_probe_stash[tuple][slot] == entry;
+    end
+    return found;
+  endfunction
+
+  function automatic logic command_write_ok(input logic [TUPLE_IDX_W-1:0] tuple, input logic way,
+                                            input logic [ACL_AW-1:0] addr,
+                                            input acl_bucket_t wdata);
+    acl_bucket_t prior;
+    logic        ok;
+    prior = shadow_q[tuple][way][addr];
+    ok    = 1'b1;
+    for (int slot = 0; slot < ACL_ENTRIES; slot++) begin
+      if (!same_active(prior[slot], wdata[slot])) begin
+        if (prior[slot].live != 2'b00 && !copy_elsewhere(tuple, way, prior[slot])) begin
+          ok = 1'b0;
+        end
+        if (wdata[slot].live != 2'b00 && wdata[slot].live != only_inactive() && !copy_elsewhere(
+                tuple, way, wdata[slot]
+            )) begin
+          ok = 1'b0;
+        end
+      end
+    end
+    return ok;
+  endfunction
+
+  function automatic acl_entry_t cleaned(input acl_entry_t entry);
+    acl_entry_t result;
+    result = entry;
+    result.live[!aclupd_version] = entry.live[aclupd_version];
+    return result;
+  endfunction
+
+  function automatic logic cleanup_write_ok(input logic [TUPLE_IDX_W-1:0] tuple, input logic way,
+                                            input logic [ACL_AW-1:0] addr,
+                                            input acl_bucket_t wdata);
+    acl_bucket_t prior;
+    logic        ok;
+    prior = shadow_q[tuple][way][addr];
+    ok    = 1'b1;
+    for (int slot = 0; slot < ACL_ENTRIES; slot++) begin
+      if (wdata[slot] != cleaned(prior[slot])) begin
+        ok = 1'b0;
+      end
+    end
+    return ok;
+  endfunction
+
+  function automatic logic stash_change_ok(input acl_entry_t prior, input acl_entry_t written);
+    if (prior == written) begin
+      return 1'b1;
+    end else if (aclupd_cleanup) begin
+      return written == cleaned(prior);
+    end else begin
+      return same_active(prior, written) ||
+          (prior.live == 2'b00 && written.live == only_inactive());
+    end
+  endfunction
+
+  // Shadow banks and bookkeeping
+  always_ff @(posedge clk) begin
+    for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
+      for (int way = 0; way < 2; way++) begin
+        if (arb_aclupd_grant[tuple][way] && aclupd_arb_acc[tuple][way].we) begin
+          shadow_q[tuple][way][aclupd_arb_acc[tuple][way].addr] <= aclupd_arb_acc[tuple][way].wdata;
+        end
+        read_addr_q[tuple][way] <= aclupd_arb_acc[tuple][way].addr;
+      end
+    end
+  end
+
+  assign cmd_accept = cmd_aclupd_valid && aclupd_cmd_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_return_q <= '0;
+      since_flip_q  <= '1;
+      commit_open_q <= 1'b0;
+      cmd_open_q    <= 1'b0;
+    end else begin
+      for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
+        for (int way = 0; way < 2; way++) begin
+          read_return_q[tuple][way] <= arb_aclupd_grant[tuple][way]
+                                     && !aclupd_arb_acc[tuple][way].we;
+        end
+      end
+      if ($changed(aclupd_version)) begin
+        since_flip_q <= '0;
+      end else if (since_flip_q != '1) begin
+        since_flip_q <= since_flip_q + 1'b1;
+      end
+      if (cmd_accept && cmd_aclupd_cmd.op == ACL_OP_COMMIT) begin
+        commit_open_q <= 1'b1;
+      end else if ($changed(aclupd_version)) begin
+        commit_open_q <= 1'b0;
+      end
+      if (cmd_accept) begin
+        cmd_open_q <= 1'b1;
+      end else if (aclupd_cmd_done_valid && cmd_aclupd_done_ready) begin
+        cmd_open_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
+      for (int way = 0; way < 2; way++) begin
+        command_write[tuple][way] = arb_aclupd_grant[tuple][way] && aclupd_arb_acc[tuple][way].we
+                                  && aclupd_init_done && !aclupd_cleanup;
+      end
+    end
+  end
+
+  // Nothing offered in reset
+  // Sampled on the falling edge, so a reset that is already low when the
+  // simulation starts has taken effect at the first rising edge.
+  quiet_in_reset :
+  assert property (@(negedge clk) disable iff (1'b0) !rst_n |-> !aclupd_cmd_ready
+      && aclupd_arb_valid == '0 && !aclupd_cmd_done_valid);
+
+  // Command handshake
+  ready_after_init :
+  assert property (!aclupd_init_done |-> !aclupd_cmd_ready);
+  ready_not_in_cleanup :
+  assert property (aclupd_cleanup |-> !aclupd_cmd_ready);
+  one_command_open :
+  assert property (cmd_accept |-> !cmd_open_q);
+  done_for_open_command :
+  assert property (aclupd_cmd_done_valid |-> cmd_open_q);
+  done_held :
+  assert property (aclupd_cmd_done_valid && !cmd_aclupd_done_ready |=> aclupd_cmd_done_valid
+      && $stable(
+      aclupd_cmd_done_status
+  ));
+
+  // Version flips only for a commit, and the completion follows at once
+  flip_for_commit :
+  assert property ($changed(aclupd_version) |-> $past(commit_open_q));
+  flip_completes :
+  assert property ($changed(
+      aclupd_version
+  ) |-> aclupd_cmd_done_valid && aclupd_cmd_done_status == STATUS_OK);
+  cleanup_after_flip :
+  assert property ($rose(aclupd_cleanup) |-> $changed(aclupd_version));
+
+  // Each way serves one tuple at a time outside initialization, so the write
+  // checks below look at one bucket per way.
+  for (genvar way = 0; way < 2; way++) begin : g_write
+    logic                          write_seen;
+    logic        [TUPLE_IDX_W-1:0] write_tuple;
+    logic        [     ACL_AW-1:0] write_addr;
+    acl_bucket_t                   write_data;
+
+    always_comb begin
+      write_seen  = 1'b0;
+      write_tuple = '0;
+      for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
+        if (arb_aclupd_grant[tuple][way] && aclupd_arb_acc[tuple][way].we) begin
+          write_seen  = 1'b1;
+          write_tuple = TUPLE_IDX_W'(tuple);
+        end
+      end
+      write_addr = aclupd_arb_acc[write_tuple][way].addr;
+      write_data = aclupd_arb_acc[write_tuple][way].wdata;
+    end
+
+    // Every rule a stage write displaces, or copies in, has an identical copy
+    // elsewhere, so a rule being moved is found at every clock.
+    command_write_keeps_rules :
+    assert property (write_seen && aclupd_init_done && !aclupd_cleanup |-> command_write_ok(
+        write_tuple, 1'(way), write_addr, write_data
+    ));
+
+    cleanup_write_copies_active :
+    assert property (write_seen && aclupd_cleanup |-> cleanup_write_ok(
+        write_tuple, 1'(way), write_addr, write_data
+    ));
+  end
+
+  // Copy before clear relies on one stage write at a time
+  single_command_write :
+  assert property ($onehot0(command_write));
+
+  // Stash entries change only in the ways a stage command or a cleanup may
+  for (genvar tuple = 0; tuple < NUM_TUPLES; tuple++) begin : g_stash
+    for (genvar slot = 0; slot < STASH_ENTRIES; slot++) begin : g_slot
+      stash_change :
+      assert property (aclupd_init_done && $past(
+          aclupd_init_done
+      ) |-> stash_change_ok(
+          $past(aclupd_probe_stash[tuple][slot]), aclupd_probe_stash[tuple][slot]
+      ));
+    end
+  end
+
+  for (genvar tuple = 0; tuple < NUM_TUPLES; tuple++) begin : g_tuple
+    for (genvar way = 0; way < 2; way++) begin : g_way
+      request_held :
+      assert property (aclupd_arb_valid[tuple][way] && !arb_aclupd_grant[tuple][way] |=>
+          aclupd_arb_valid[tuple][way] && $stable(
+          aclupd_arb_acc[tuple][way]
+      ));
+
+      cleanup_write_after_drain :
+      assert property (arb_aclupd_grant[tuple][way] && aclupd_cleanup
+          |-> since_flip_q > SINCE_W'(ACL_DRAIN_CLOCKS));
+
+      init_write_zero :
+      assert property (arb_aclupd_grant[tuple][way] && !aclupd_init_done
+          |-> aclupd_arb_acc[tuple][way].we && aclupd_arb_acc[tuple][way].wdata == '0);
+
+      read_data_matches :
+      assert property (read_return_q[tuple][way]
+          |-> probe_aclupd_rdata[tuple][way] == shadow_q[tuple][way][read_addr_q[tuple][way]]);
+    end
+  end
+
+endmodule
+
+bind brl_acl_upd brl_acl_upd_chk u_brl_acl_upd_chk (.*);
