@@ -1,0 +1,455 @@
+// Bank model standing in for brl_slot_arb and brl_lpm_pipe on the route side
+
+// The model runs procedural code on the clock edges with blocking updates
+/* verilator lint_off BLKSEQ */
+module tb_route_banks
+  import brl_pkg::*;
+#(
+    parameter int LOAD_PERCENT = 80
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic      lpmupd_key_walk_valid,
+    input  walk_req_t lpmupd_key_walk,
+    output logic      key_lpmupd_walk_ready,
+
+    output logic        pipe_lpmupd_walk_root_valid,
+    output root_entry_t pipe_lpmupd_walk_root,
+    output logic        pipe_lpmupd_walk_node_valid,
+    output walk_node_t  pipe_lpmupd_walk_node,
+    output logic        pipe_lpmupd_walk_host_valid,
+    output walk_host_t  pipe_lpmupd_walk_host,
+    output logic        pipe_lpmupd_walk_done,
+
+    input  logic      lpmupd_arb_root_valid,
+    input  root_acc_t lpmupd_arb_root,
+    output logic      arb_lpmupd_root_grant,
+
+    input  logic      [NUM_LEVELS-1:0] lpmupd_arb_node_valid,
+    input  node_acc_t [NUM_LEVELS-1:0] lpmupd_arb_node,
+    output logic      [NUM_LEVELS-1:0] arb_lpmupd_node_grant,
+    input  logic                       lpmupd_arb_res_valid,
+    input  res_acc_t                   lpmupd_arb_res,
+    output logic                       arb_lpmupd_res_grant,
+    input  logic      [ HOST_WAYS-1:0] lpmupd_arb_host_valid,
+    input  host_acc_t [ HOST_WAYS-1:0] lpmupd_arb_host,
+    output logic      [ HOST_WAYS-1:0] arb_lpmupd_host_grant,
+
+    input  logic      [NUM_LEVELS-1:0] alloc_arb_node_valid,
+    input  node_acc_t [NUM_LEVELS-1:0] alloc_arb_node,
+    output logic      [NUM_LEVELS-1:0] arb_alloc_node_grant,
+    input  logic                       alloc_arb_res_valid,
+    input  res_acc_t                   alloc_arb_res,
+    output logic                       arb_alloc_res_grant,
+
+    output root_entry_t                   pipe_upd_root_rdata,
+    output node_word_t   [NUM_LEVELS-1:0] pipe_upd_node_rdata,
+    output res_word_t                     pipe_upd_res_rdata,
+    output host_bucket_t [ HOST_WAYS-1:0] pipe_upd_host_rdata
+);
+
+  localparam int RES_SLOTS = RES_WORDS * RES_LANES;
+  localparam longint WALK_LAST_OFFSET = longint'(PIPE_DEPTH) - 2;
+
+  // Memories
+  root_entry_t             root_mem       [ROOT_ENTRIES];
+  node_word_t              node_mem       [  NUM_LEVELS] [];
+  logic         [NH_W-1:0] res_mem        [   RES_SLOTS];
+  host_bucket_t            host_mem       [   HOST_WAYS] [HOST_BUCKETS];
+
+  // Clock of the last performed write, read by the route engine bench for its
+  // commit-order check
+  longint                  cycle;
+  /* verilator lint_off UNUSEDSIGNAL */
+  longint                  node_written_at[  NUM_LEVELS] [];
+  longint                  res_written_at [   RES_SLOTS];
+  /* verilator lint_on UNUSEDSIGNAL */
+  int                      load_percent;
+
+  // Walk in flight
+  typedef struct {
+    bit                    active;
+    longint                start;
+    walk_req_t             req;
+    bit                    path;
+    int                    level;
+    node_word_t            parent;
+    logic [NODE_PTR_W-1:0] addr;
+  } walk_t;
+
+  walk_t     walk;
+  bit        walk_accepted;
+  walk_req_t walk_accepted_req;
+
+  always @(posedge clk) begin
+    if (rst_n && key_lpmupd_walk_ready && lpmupd_key_walk_valid) begin
+      walk_accepted     = 1;
+      walk_accepted_req = lpmupd_key_walk;
+    end
+  end
+
+  // Reports waiting for their clock
+  typedef struct {
+    longint      at;
+    int          kind;
+    root_entry_t root;
+    walk_node_t  node;
+    walk_host_t  host;
+  } report_t;
+
+  report_t reports        [         $];
+
+  bit      root_busy;
+  bit      node_busy      [NUM_LEVELS];
+  bit      res_busy;
+  bit      host_busy      [ HOST_WAYS];
+  bit      node_turn_alloc[NUM_LEVELS];
+  bit      res_turn_alloc;
+
+  function automatic bit lookup_takes_slot();
+    return $urandom_range(99) < load_percent;
+  endfunction
+
+  function automatic int popcount_below(input logic [EBM_W-1:0] ebm, input int nibble);
+    int count;
+    count = 0;
+    for (int i = 0; i < nibble; i++) count += ebm[i];
+    return count;
+  endfunction
+
+  initial begin
+    load_percent = LOAD_PERCENT;
+    if ($value$plusargs("LOAD=%d", load_percent)) begin
+    end
+    for (int level = 0; level < NUM_LEVELS; level++) begin
+      node_mem[level] = new[LEVEL_DEPTH[level]];
+      node_written_at[level] = new[LEVEL_DEPTH[level]];
+      foreach (node_mem[level][a]) begin
+        node_mem[level][a] = node_word_t'({$urandom, $urandom, $urandom});
+        node_written_at[level][a] = 0;
+      end
+    end
+    foreach (res_mem[s]) begin
+      res_mem[s] = NH_W'($urandom);
+      res_written_at[s] = 0;
+    end
+    foreach (root_mem[i]) root_mem[i] = root_entry_t'({$urandom, $urandom});
+    foreach (host_mem[w, i]) host_mem[w][i] = host_bucket_t'({$urandom, $urandom, $urandom});
+  end
+
+  // Everything for cycle c is decided on the falling edge in cycle c, so the
+  // clients see grants and read data before the rising edge that samples them.
+  initial begin
+    key_lpmupd_walk_ready       = 1'b0;
+    pipe_lpmupd_walk_root_valid = 1'b0;
+    pipe_lpmupd_walk_node_valid = 1'b0;
+    pipe_lpmupd_walk_host_valid = 1'b0;
+    pipe_lpmupd_walk_done       = 1'b0;
+    pipe_lpmupd_walk_root       = '0;
+    pipe_lpmupd_walk_node       = '0;
+    pipe_lpmupd_walk_host       = '0;
+    arb_lpmupd_root_grant       = 1'b0;
+    arb_lpmupd_node_grant       = '0;
+    arb_lpmupd_res_grant        = 1'b0;
+    arb_lpmupd_host_grant       = '0;
+    arb_alloc_node_grant        = '0;
+    arb_alloc_res_grant         = 1'b0;
+    pipe_upd_root_rdata         = '0;
+    pipe_upd_node_rdata         = '0;
+    pipe_upd_res_rdata          = '0;
+    pipe_upd_host_rdata         = '0;
+    walk                        = '{default: '0};
+    walk_accepted               = 0;
+    cycle                       = 0;
+    rdata_root_pending          = 0;
+    rdata_res_pending           = 0;
+    res_turn_alloc              = 0;
+    foreach (rdata_node_pending[l]) begin
+      rdata_node_pending[l] = 0;
+      node_turn_alloc[l]    = 0;
+    end
+    foreach (rdata_host_pending[w]) rdata_host_pending[w] = 0;
+    forever begin
+      @(negedge clk);
+      cycle++;
+      step();
+    end
+  end
+
+  task automatic step();
+    bit root_read;
+    bit node_read[NUM_LEVELS];
+    bit res_read;
+    bit host_read[HOST_WAYS];
+    logic [ROOT_AW-1:0] root_addr;
+    logic [NODE_PTR_W-1:0] node_addr[NUM_LEVELS];
+    logic [RES_AW-1:0] res_addr;
+    logic [HOST_AW-1:0] host_addr[HOST_WAYS];
+
+    root_read = 0;
+    res_read  = 0;
+    root_addr = '0;
+    res_addr  = '0;
+    foreach (node_read[l]) begin
+      node_read[l] = 0;
+      node_addr[l] = '0;
+    end
+    foreach (host_read[w]) begin
+      host_read[w] = 0;
+      host_addr[w] = '0;
+    end
+
+    // Read data of the previous clock, or noise
+    pipe_upd_root_rdata = root_entry_t'({$urandom, $urandom});
+    pipe_upd_res_rdata  = res_word_t'({$urandom, $urandom, $urandom});
+    for (int l = 0; l < NUM_LEVELS; l++) begin
+      pipe_upd_node_rdata[l] = node_word_t'({$urandom, $urandom, $urandom});
+    end
+    for (int w = 0; w < HOST_WAYS; w++) begin
+      pipe_upd_host_rdata[w] = host_bucket_t'({$urandom, $urandom, $urandom});
+    end
+    if (rdata_root_pending) pipe_upd_root_rdata = root_mem[rdata_root_addr];
+    for (int l = 0; l < NUM_LEVELS; l++) begin
+      if (rdata_node_pending[l]) pipe_upd_node_rdata[l] = node_mem[l][rdata_node_addr[l]];
+    end
+    if (rdata_res_pending) begin
+      for (int lane = 0; lane < RES_LANES; lane++) begin
+        pipe_upd_res_rdata[lane] = res_mem[int'(rdata_res_addr)*RES_LANES+lane];
+      end
+    end
+    for (int w = 0; w < HOST_WAYS; w++) begin
+      if (rdata_host_pending[w]) pipe_upd_host_rdata[w] = host_mem[w][rdata_host_addr[w]];
+    end
+
+    // Lookups and the walk take their slots first
+    root_busy = lookup_takes_slot();
+    res_busy  = lookup_takes_slot();
+    foreach (node_busy[l]) node_busy[l] = lookup_takes_slot();
+    foreach (host_busy[w]) host_busy[w] = lookup_takes_slot();
+    walk_step();
+
+    // Update clients get the idle slots, alternating on the shared banks
+    arb_lpmupd_root_grant = lpmupd_arb_root_valid && !root_busy;
+    if (arb_lpmupd_root_grant) begin
+      if (lpmupd_arb_root.we) begin
+        root_mem[lpmupd_arb_root.addr] = lpmupd_arb_root.wdata;
+      end else begin
+        root_read = 1;
+        root_addr = lpmupd_arb_root.addr;
+      end
+    end
+
+    for (int w = 0; w < HOST_WAYS; w++) begin
+      arb_lpmupd_host_grant[w] = lpmupd_arb_host_valid[w] && !host_busy[w];
+      if (arb_lpmupd_host_grant[w]) begin
+        if (lpmupd_arb_host[w].we) begin
+          host_mem[w][lpmupd_arb_host[w].addr] = lpmupd_arb_host[w].wdata;
+        end else begin
+          host_read[w] = 1;
+          host_addr[w] = lpmupd_arb_host[w].addr;
+        end
+      end
+    end
+
+    for (int l = 0; l < NUM_LEVELS; l++) begin
+      node_acc_t acc;
+      arb_lpmupd_node_grant[l] = 1'b0;
+      arb_alloc_node_grant[l]  = 1'b0;
+      if (!node_busy[l]) begin
+        if (alloc_arb_node_valid[l] && (!lpmupd_arb_node_valid[l] || node_turn_alloc[l])) begin
+          arb_alloc_node_grant[l] = 1'b1;
+          acc = alloc_arb_node[l];
+          node_turn_alloc[l] = 0;
+        end else if (lpmupd_arb_node_valid[l]) begin
+          arb_lpmupd_node_grant[l] = 1'b1;
+          acc = lpmupd_arb_node[l];
+          node_turn_alloc[l] = 1;
+        end
+        if (arb_alloc_node_grant[l] || arb_lpmupd_node_grant[l]) begin
+          if (acc.we) begin
+            node_mem[l][acc.addr] = acc.wdata;
+            node_written_at[l][acc.addr] = cycle;
+          end else begin
+            node_read[l] = 1;
+            node_addr[l] = acc.addr;
+          end
+        end
+      end
+    end
+
+    arb_lpmupd_res_grant = 1'b0;
+    arb_alloc_res_grant  = 1'b0;
+    if (!res_busy) begin
+      res_acc_t acc;
+      if (alloc_arb_res_valid && (!lpmupd_arb_res_valid || res_turn_alloc)) begin
+        arb_alloc_res_grant = 1'b1;
+        acc = alloc_arb_res;
+        res_turn_alloc = 0;
+      end else if (lpmupd_arb_res_valid) begin
+        arb_lpmupd_res_grant = 1'b1;
+        acc = lpmupd_arb_res;
+        res_turn_alloc = 1;
+      end
+      if (arb_alloc_res_grant || arb_lpmupd_res_grant) begin
+        if (acc.lane_we != '0) begin
+          for (int lane = 0; lane < RES_LANES; lane++) begin
+            if (acc.lane_we[lane]) begin
+              res_mem[int'(acc.addr)*RES_LANES+lane] = acc.wdata[lane];
+              res_written_at[int'(acc.addr)*RES_LANES+lane] = cycle;
+            end
+          end
+        end else begin
+          res_read = 1;
+          res_addr = acc.addr;
+        end
+      end
+    end
+
+    rdata_root_pending = root_read;
+    rdata_root_addr    = root_addr;
+    rdata_res_pending  = res_read;
+    rdata_res_addr     = res_addr;
+    foreach (node_read[l]) begin
+      rdata_node_pending[l] = node_read[l];
+      rdata_node_addr[l]    = node_addr[l];
+    end
+    foreach (host_read[w]) begin
+      rdata_host_pending[w] = host_read[w];
+      rdata_host_addr[w]    = host_addr[w];
+    end
+  endtask
+
+  bit                    rdata_root_pending;
+  logic [   ROOT_AW-1:0] rdata_root_addr;
+  bit                    rdata_node_pending [NUM_LEVELS];
+  logic [NODE_PTR_W-1:0] rdata_node_addr    [NUM_LEVELS];
+  bit                    rdata_res_pending;
+  logic [    RES_AW-1:0] rdata_res_addr;
+  bit                    rdata_host_pending [ HOST_WAYS];
+  logic [   HOST_AW-1:0] rdata_host_addr    [ HOST_WAYS];
+
+  // Walk: the intake register holds it in cycle 0, the root is read in cycle
+  // 0, the host buckets in cycle 1 and level L in cycle 2 + 2L. Each read is
+  // reported two clocks later, and done comes in cycle PIPE_DEPTH.
+  task automatic walk_step();
+    longint offset;
+
+    pipe_lpmupd_walk_root_valid = 1'b0;
+    pipe_lpmupd_walk_node_valid = 1'b0;
+    pipe_lpmupd_walk_host_valid = 1'b0;
+    pipe_lpmupd_walk_done       = 1'b0;
+    while (reports.size() != 0 && reports[0].at == cycle) begin
+      report_t report;
+      report = reports.pop_front();
+      unique case (report.kind)
+        0: begin
+          pipe_lpmupd_walk_root_valid = 1'b1;
+          pipe_lpmupd_walk_root       = report.root;
+        end
+        1: begin
+          pipe_lpmupd_walk_node_valid = 1'b1;
+          pipe_lpmupd_walk_node       = report.node;
+        end
+        2: begin
+          pipe_lpmupd_walk_host_valid = 1'b1;
+          pipe_lpmupd_walk_host       = report.host;
+        end
+        default: pipe_lpmupd_walk_done = 1'b1;
+      endcase
+    end
+
+    if (walk_accepted) begin
+      if (walk.active) $error("second walk accepted while one is in flight");
+      walk.active   = 1;
+      walk.start    = cycle;
+      walk.req      = walk_accepted_req;
+      walk_accepted = 0;
+    end
+
+    if (walk.active) begin
+      offset = cycle - walk.start;
+      if (offset == 0) begin
+        root_entry_t root;
+        root_busy = 1;
+        root = root_mem[ROOT_AW'({walk.req.vrf, walk.req.fam})];
+        add_report(cycle + 2, 0, root, '0, '0);
+        walk.path = root.node_valid;
+        walk.addr = root.node_ptr;
+      end
+      if (offset == 1 && walk.req.len == 8'd128) begin
+        walk_host_t host;
+        foreach (host_busy[w]) host_busy[w] = 1;
+        for (int w = 0; w < HOST_WAYS; w++) begin
+          host.addr[w]   = host_hash(walk.req.vrf, walk.req.addr, w[0]);
+          host.bucket[w] = host_mem[w][host.addr[w]];
+        end
+        add_report(cycle + 2, 2, '0, '0, host);
+      end
+      if (offset >= 2 && offset[0] == 1'b0 && walk.req.len != 8'd128) begin
+        int level;
+        level = int'(offset - 2) / 2;
+        if (level < NUM_LEVELS && 4 * level < int'(walk.req.len) && walk.path) begin
+          walk_node_t node;
+          logic [3:0] nibble;
+          node_busy[level] = 1;
+          node.level = 4'(level);
+          node.addr = walk.addr;
+          node.word = node_mem[level][walk.addr];
+          add_report(cycle + 2, 1, '0, node, '0);
+          nibble = addr_nibble(walk.req.addr, level);
+          walk.path = node.word.ebm[nibble];
+          walk.addr = node.word.child_ptr +
+              NODE_PTR_W'(popcount_below(node.word.ebm, int'(nibble)));
+        end else begin
+          walk.path = 0;
+        end
+      end
+      if (offset == WALK_LAST_OFFSET) begin
+        add_report(cycle + 2, 3, '0, '0, '0);
+        walk.active = 0;
+      end
+    end
+
+    // Intake is free for a walk when no lookup was accepted
+    key_lpmupd_walk_ready = !walk.active && !walk_accepted && !lookup_takes_slot();
+  endtask
+
+  // Accessors for the route engine bench, which cannot index these arrays
+  // through the hierarchy
+  function automatic node_word_t read_node(input int level, input int addr);
+    return node_mem[level][addr];
+  endfunction
+
+  function automatic longint node_write_cycle(input int level, input int addr);
+    return node_written_at[level][addr];
+  endfunction
+
+  function automatic logic [NH_W-1:0] read_slot(input int slot);
+    return res_mem[slot];
+  endfunction
+
+  function automatic longint slot_write_cycle(input int slot);
+    return res_written_at[slot];
+  endfunction
+
+  function automatic root_entry_t read_root(input int index);
+    return root_mem[index];
+  endfunction
+
+  function automatic host_entry_t read_host(input int way, input int bucket, input int entry);
+    return host_mem[way][bucket][entry];
+  endfunction
+
+  function automatic void add_report(input longint at, input int kind, input root_entry_t root,
+                                     input walk_node_t node, input walk_host_t host);
+    report_t report;
+    report.at   = at;
+    report.kind = kind;
+    report.root = root;
+    report.node = node;
+    report.host = host;
+    reports.push_back(report);
+  endfunction
+
+endmodule
