@@ -347,7 +347,10 @@ module brl_alloc
 
       ST_ACT: begin
         if (!op_release_q) begin
-          if (req_q.for_delete && plan_q.reserve_valid) begin
+          // A delete takes its own size's list ahead of the reserve. Taking the
+          // reserve first would make the refill split the delete's freed array,
+          // and a route that flaps would break every larger block into small ones.
+          if (req_q.for_delete && plan_q.reserve_valid && !plan_q.own_valid) begin
             reserve_take = 1'b1;
             update_size = req_q.size;
             respond = 1'b1;

@@ -173,14 +173,15 @@ module tb_alloc;
     return 0;
   endfunction
 
-  // Reserve for deletes, then the own list, the bump space and a split
+  // Own list (a delete with an empty own list takes its reserve), bump space, split
   function automatic bit model_alloc(input alloc_req_t req, output int ptr);
     logic [ALLOC_BANK_W-1:0] b;
     int s;
     b   = req.bank;
     s   = int'(req.size);
     ptr = 0;
-    if (req.for_delete && s < model_sizes[b] && model_reserve_valid[b][s]) begin
+    if (req.for_delete && s < model_sizes[b] && model_reserve_valid[b][s] &&
+        model_list[b][s].size() == 0) begin
       model_reserve_valid[b][s] = 0;
       ptr = model_reserve_ptr[b][s];
       return 1;
