@@ -30,8 +30,9 @@ lint:
 	  $(SLANG) -q -f rtl/brl_$$b.f --top brl_top || exit 1; \
 	done
 	@echo "lint: verible format check"
-	@verible-verilog-format --verify $$(sed -n 's/^rtl\//rtl\//p' rtl/brl_small.f) dv/sva/*.sv || \
-	  { echo "lint: files above need verible-verilog-format"; exit 1; }
+	@for f in $$(grep '^rtl/' rtl/brl_small.f) dv/sva/*.sv; do \
+	  verible-verilog-format --verify $$f >/dev/null 2>&1 || { echo "lint: $$f needs verible-verilog-format"; exit 1; }; \
+	done
 
 test:
 	@BUILD=$(BUILD) SEED=$(SEED) JOBS=$(JOBS) SIM_FLAGS="$(SIM_FLAGS)" \

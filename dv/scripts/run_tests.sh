@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Build and run the unit and top-level tests of one build, then print a summary.
+# Build the unit and top-level testbenches of one build in parallel, run them,
+# and print a summary.
 set -u
 BUILD=${BUILD:-small}
 SEED=${SEED:-11}
@@ -8,6 +9,7 @@ RTL_F=rtl/brl_$BUILD.f
 DEFINES=""
 [ "$BUILD" = large ] && DEFINES="+define+BRL_BUILD_LARGE"
 KNOWN=dv/tests/known_issues.txt
+PLUSARGS="+SEED=$SEED +verilator+seed+$SEED +verilator+rand+reset+2"
 mkdir -p "$OUT/logs"
 
 pass=0
@@ -34,46 +36,61 @@ record() {
   fi
 }
 
+# One Verilator build; its status lands in <dir>.ok or <dir>.failed
 build() {
   local dir=$1 top=$2
   shift 2
-  if ! verilator $SIM_FLAGS $DEFINES --top-module "$top" --Mdir "$dir" -o "V$top" "$@" \
+  rm -f "$dir.ok" "$dir.failed"
+  mkdir -p "$dir"
+  if verilator $SIM_FLAGS $DEFINES --top-module "$top" --Mdir "$dir" -o "V$top" "$@" \
       >"$dir.build.log" 2>&1; then
-    return 1
+    touch "$dir.ok"
+  else
+    touch "$dir.failed"
   fi
 }
 
-# Unit testbenches
+# Builds, all at once
+for unit in ${UNIT_TESTS:-}; do
+  build "$OUT/unit/$unit" "tb_$unit" -f "dv/unit/$unit/$unit.f" &
+done
+if [ -n "${TOP_TESTS:-}" ]; then
+  build "$OUT/tb" brl_tb -f "$RTL_F" dv/sva/*.sv -f dv/tb/brl_tb.f &
+fi
+wait
+
+# Runs, several at once
+run_one() {
+  local bin=$1 log=$2
+  shift 2
+  timeout 900 "$bin" $PLUSARGS "$@" >"$log" 2>&1
+}
+
 for unit in ${UNIT_TESTS:-}; do
   dir=$OUT/unit/$unit
-  mkdir -p "$dir"
-  log=$OUT/logs/unit_$unit.log
-  if build "$dir" "tb_$unit" -f "dv/unit/$unit/$unit.f"; then
-    timeout 600 "$dir/Vtb_$unit" +SEED=$SEED +verilator+seed+$SEED +verilator+rand+reset+2 >"$log" 2>&1
+  if [ -f "$dir.ok" ]; then
+    run_one "$dir/Vtb_$unit" "$OUT/logs/unit_$unit.log" &
   else
-    cp "$dir.build.log" "$log"
+    cp "$dir.build.log" "$OUT/logs/unit_$unit.log"
   fi
-  record "unit_$unit" "$log"
+  while [ "$(jobs -r | wc -l)" -ge "${JOBS:-4}" ]; do sleep 1; done
 done
-
-# Top-level tests share one binary
-if [ -n "${TOP_TESTS:-}" ]; then
-  dir=$OUT/tb
-  mkdir -p "$dir"
-  if build "$dir" brl_tb -f "$RTL_F" dv/sva/*.sv -f dv/tb/brl_tb.f; then
-    for test in $TOP_TESTS; do
-      log=$OUT/logs/$test.log
-      timeout 900 "$dir/Vbrl_tb" +TEST=$test +SEED=$SEED +verilator+seed+$SEED \
-        +verilator+rand+reset+2 >"$log" 2>&1
-      record "$test" "$log"
-    done
+for test in ${TOP_TESTS:-}; do
+  if [ -f "$OUT/tb.ok" ]; then
+    run_one "$OUT/tb/Vbrl_tb" "$OUT/logs/$test.log" +TEST=$test &
   else
-    for test in $TOP_TESTS; do
-      cp "$dir.build.log" "$OUT/logs/$test.log"
-      record "$test" "$OUT/logs/$test.log"
-    done
+    cp "$OUT/tb.build.log" "$OUT/logs/$test.log"
   fi
-fi
+  while [ "$(jobs -r | wc -l)" -ge "${JOBS:-4}" ]; do sleep 1; done
+done
+wait
+
+for unit in ${UNIT_TESTS:-}; do
+  record "unit_$unit" "$OUT/logs/unit_$unit.log"
+done
+for test in ${TOP_TESTS:-}; do
+  record "$test" "$OUT/logs/$test.log"
+done
 
 [ -n "$failed_names" ] && echo "failed:$failed_names"
 echo "known issues: $known"

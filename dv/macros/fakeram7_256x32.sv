@@ -1,0 +1,23 @@
+// Simulation model of the ASAP7 fakeram7_256x32 macro. The output holds while ce_in is low.
+module fakeram7_256x32 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [ 7:0] addr_in,
+    input  logic [31:0] wd_in,
+    output logic [31:0] rd_out
+);
+
+  logic [31:0] mem_q[256];
+
+  // A write returns the old word, like the platform model
+  always_ff @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem_q[addr_in] <= wd_in;
+      end
+      rd_out <= mem_q[addr_in];
+    end
+  end
+
+endmodule

@@ -1,0 +1,23 @@
+// Simulation model of the ASAP7 fakeram_512x8 macro. The output holds while ce_in is low.
+module fakeram_512x8 (
+    input  logic       clk,
+    input  logic       ce_in,
+    input  logic       we_in,
+    input  logic [8:0] addr_in,
+    input  logic [7:0] wd_in,
+    output logic [7:0] rd_out
+);
+
+  logic [7:0] mem_q[512];
+
+  // A write returns the old word, like the platform model
+  always_ff @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem_q[addr_in] <= wd_in;
+      end
+      rd_out <= mem_q[addr_in];
+    end
+  end
+
+endmodule

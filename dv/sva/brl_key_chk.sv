@@ -1,0 +1,72 @@
+// Assertions for brl_key, bound into every instance
+module brl_key_chk
+  import brl_pkg::*;
+#(
+    localparam int CREDIT_W = $clog2(RESULT_FIFO_DEPTH + 1)
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       req_valid,
+    input logic                       req_ready,
+    input lookup_req_t                req_request,
+    input logic                       res_valid,
+    input logic                       res_ready,
+    input result_t                    res_result,
+    input logic                       init_done_q,
+    input logic                       arb_key_bubble,
+    input logic                       lookup_accept,
+    input logic                       walk_accept,
+    input logic                       lpmupd_key_walk_valid,
+    input walk_req_t                  lpmupd_key_walk,
+    input logic                       key_lpmupd_walk_ready,
+    input logic                       intake_lookup_q,
+    input logic                       intake_walk_q,
+    input logic                       pipe_key_result_valid,
+    input logic        [CREDIT_W-1:0] credit_count_q,
+    input logic        [CREDIT_W-1:0] result_fifo_count,
+    input logic                       result_fifo_full
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Reset
+  idle_in_reset :
+  assert property (disable iff (1'b0) !rst_n |-> !req_ready && !res_valid && !key_lpmupd_walk_ready);
+
+  // Input protocol
+  req_held :
+  assert property (req_valid && !req_ready |=> req_valid && $stable(req_request));
+  walk_held :
+  assert property (lpmupd_key_walk_valid && !key_lpmupd_walk_ready |=>
+      lpmupd_key_walk_valid && $stable(
+      lpmupd_key_walk
+  ));
+
+  // Intake
+  ready_gated :
+  assert property (req_ready |-> init_done_q && !arb_key_bubble);
+  walk_yields :
+  assert property (walk_accept |-> !lookup_accept);
+  intake_single :
+  assert property (!(intake_lookup_q && intake_walk_q));
+
+  // Credits
+  credit_bound :
+  assert property (credit_count_q <= CREDIT_W'(RESULT_FIFO_DEPTH));
+  fifo_within_credit :
+  assert property (result_fifo_count <= credit_count_q);
+  result_has_credit :
+  assert property (pipe_key_result_valid |-> credit_count_q > result_fifo_count);
+  no_result_lost :
+  assert property (pipe_key_result_valid && result_fifo_full |-> res_ready);
+
+  // Result port
+  res_held :
+  assert property (res_valid && !res_ready |=> res_valid && $stable(res_result));
+
+endmodule
+
+bind brl_key brl_key_chk u_brl_key_chk (.*);

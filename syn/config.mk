@@ -1,0 +1,41 @@
+# OpenROAD flow setup for brl_top on ASAP7. BUILD=small or BUILD=large picks the file list.
+BUILD ?= small
+BRL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+BRL_FILE_LIST := $(shell cat $(BRL_ROOT)/rtl/brl_$(BUILD).f)
+
+export PLATFORM = asap7
+export DESIGN_NAME = brl_top
+export DESIGN_NICKNAME = brl_$(BUILD)
+
+export VERILOG_FILES = $(addprefix $(BRL_ROOT)/,$(filter rtl/%.sv,$(BRL_FILE_LIST)))
+export VERILOG_DEFINES = -DBRL_SYNTH_MACROS $(patsubst +define+%,-D%,$(filter +define+%,$(BRL_FILE_LIST)))
+export SDC_FILE = $(BRL_ROOT)/syn/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+# Units kept as separate modules, so that cells can be counted per unit. The
+# slang front end names each module after its instance path. brl_slot_arb is
+# left to flatten into the top because a kept copy would need a buffer on every
+# bit of the bank accesses it passes straight through.
+BRL_UNITS = cmd key lpm_pipe acl_probe lpm_upd alloc acl_upd
+export SYNTH_KEEP_MODULES = $(foreach unit,$(BRL_UNITS),brl_$(unit)$$brl_top.u_$(unit))
+
+# Every shape that brl_ram_1rw can pick
+BRL_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram_256x128 fakeram_256x64 fakeram7_256x32 \
+	fakeram7_128x64 fakeram_512x8
+export ADDITIONAL_LEFS = $(foreach macro,$(BRL_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(BRL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# The macros have no GDS, and adders map to ordinary cells instead of the
+# platform's full-adder cells
+export GDS_ALLOW_EMPTY = fake.*
+export ADDER_MAP_FILE :=
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
+export MACRO_PLACE_HALO = 2 2

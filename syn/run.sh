@@ -1,0 +1,41 @@
+#!/usr/bin/env bash
+# Runs the OpenROAD flow on one build: syn/run.sh synth|pnr, with BUILD=small|large
+set -euo pipefail
+
+step=${1:-synth}
+build=${BUILD:-small}
+root=$(cd "$(dirname "$0")/.." && pwd)
+work=${FLOW_WORK:-$root/build/$build/flow}
+
+if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
+  echo "syn: FLOW_HOME does not point at the OpenROAD flow" >&2
+  exit 1
+fi
+
+# Yosys abc hangs with an unset TERM and a long TMPDIR
+export TMPDIR=/tmp
+export TERM=${TERM:-dumb}
+
+mkdir -p "$work"
+cd "$work"
+
+flow() {
+  make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" BUILD="$build" "$@"
+}
+
+case $step in
+  synth)
+    flow synth
+    BRL_STAGE=1_synth flow run RUN_SCRIPT="$root/syn/timing.tcl"
+    ;;
+  pnr)
+    flow finish
+    BRL_STAGE=6_final flow run RUN_SCRIPT="$root/syn/timing.tcl"
+    ;;
+  *)
+    echo "syn: unknown step $step" >&2
+    exit 1
+    ;;
+esac
+
+"$root/syn/report.sh" "$work/reports/asap7/brl_$build/base"
