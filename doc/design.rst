@@ -133,6 +133,23 @@ whether it may refill the delete reserve. ``brl_lpm_upd`` sends the frees of a
 command's old arrays only after the clock in which its commit was performed,
 and sends its completion after them.
 
+Inside the allocator every bank keeps a free list per size with its head in
+flops, linked through the first word of each free block (the ``child_ptr``
+field of a node word, or the 20-bit lane of the block's first result slot; a
+link that points at its own block ends the list). The delete reserve comes
+from the reset state: reserve block ``s`` sits at word 1+2+...+(s-1), and the
+bump pointer starts behind the reserve (word 120 in a node bank, slot 435 in
+the result bank). An add takes its own size's list, then bump space, then the
+smallest larger free block, whose remainder goes onto its own list. A delete
+does the same, except that it takes its reserve block when its own size's list
+is empty. Taking the reserve first would make the refill split the delete's
+freed array, and a route that flaps would break every larger block into small
+ones. A block freed with ``refill`` set fills the largest missing reserve size
+that fits when it leaves quarantine, and the rest goes onto a list. A request
+that finds nothing while its bank has blocks in quarantine waits for them.
+``alloc_busy`` is high while a request or a release is in progress or a block
+is in quarantine, and ``STATUS`` reports it as route engine work.
+
 ACL engine and probe
 --------------------
 
@@ -154,6 +171,7 @@ RAM wrapper
 
 ``brl_ram_1rw`` has parameters ``DEPTH`` and ``WIDTH`` and ports ``clk``,
 ``en``, ``we``, ``addr``, ``wdata`` and ``rdata``. Read data appears in the
-clock after an enabled read and holds until the next enabled read. Arrays of
+clock after an enabled read. Clients take it in that clock only, because the
+macros drive their outputs on every enabled clock, writes included. Arrays of
 at most 4,096 bits are flops; larger ones tile the platform's SRAM macros when
 ``BRL_SYNTH_MACROS`` is defined and use a behavioral array otherwise.

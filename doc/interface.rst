@@ -149,8 +149,9 @@ waiting. A result that cannot leave waits in an internal FIFO.
 
 ``req_ready`` drops before a result could be lost, so the result port can be
 held off for any time. ``req_ready`` depends only on internal registers and
-never on ``req_valid``. With ``res_ready`` held high and no table updates,
-``req_ready`` stays high and one result leaves every clock. While the update
+never on ``req_valid``. With ``res_ready`` held high and no update work
+(``STATUS`` bits 1, 2 and 4 all 0), ``req_ready`` stays high and one result
+leaves every clock. While the update
 engines have work waiting, ``req_ready`` is low for at most one clock in every
 32.
 
@@ -354,7 +355,9 @@ Address    Name               Type   Contents
                                      buckets per bank, [31:24] log2 of result
                                      words
 ``0x010``  ``STATUS``         RO     [0] initialization done, [1] route engine
-                                     busy, [2] ACL engine busy, [3] active ACL
+                                     busy (a command, or freed arrays still
+                                     waiting to return to the free lists),
+                                     [2] ACL engine busy, [3] active ACL
                                      version, [4] ACL cleanup running
 ``0x014``  ``CONTROL``        RW     [3:0] ACL default action (reset 0),
                                      [8] write 1 to clear every counter (reads 0)

@@ -29,7 +29,8 @@ module brl_alloc
     input node_word_t [NUM_LEVELS-1:0] pipe_upd_node_rdata,
     input res_word_t                   pipe_upd_res_rdata,
 
-    output alloc_free_words_t alloc_cmd_free_words
+    output alloc_free_words_t alloc_cmd_free_words,
+    output logic              alloc_busy
 );
 
   // A delete that collapses a long path frees more arrays than this at once,
@@ -304,6 +305,7 @@ module brl_alloc
 
   // Sequencer
   assign alloc_lpmupd_req_ready = state_q == ST_IDLE;
+  assign alloc_busy = (state_q != ST_IDLE) | ~fifo_empty;
   assign req_accept = lpmupd_alloc_req_valid && state_q == ST_IDLE;
 
   always_comb begin

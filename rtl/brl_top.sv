@@ -39,17 +39,17 @@ module brl_top
     output logic [ 1:0] axil_rresp,
 
     // Lookup requests
-    input  logic                req_valid,
-    output logic                req_ready,
-    input  logic [   VRF_W-1:0] req_vrf,
-    input  logic                req_fam,
-    input  logic [  ADDR_W-1:0] req_dst,
-    input  logic [  ADDR_W-1:0] req_src,
-    input  logic [        15:0] req_sport,
-    input  logic [        15:0] req_dport,
-    input  logic [         7:0] req_proto,
-    input  logic [         5:0] req_dscp,
-    input  logic [   TAG_W-1:0] req_tag,
+    input  logic              req_valid,
+    output logic              req_ready,
+    input  logic [ VRF_W-1:0] req_vrf,
+    input  logic              req_fam,
+    input  logic [ADDR_W-1:0] req_dst,
+    input  logic [ADDR_W-1:0] req_src,
+    input  logic [      15:0] req_sport,
+    input  logic [      15:0] req_dport,
+    input  logic [       7:0] req_proto,
+    input  logic [       5:0] req_dscp,
+    input  logic [ TAG_W-1:0] req_tag,
 
     // Lookup results
     output logic                res_valid,
@@ -64,132 +64,137 @@ module brl_top
     output logic                res_error
 );
 
-  logic rst_sync_n;
+  logic                                    rst_sync_n;
 
   // Request and result packing
-  lookup_req_t req_key_request;
-  result_t     key_res_result;
+  lookup_req_t                             req_key_request;
+  result_t                                 key_res_result;
 
   // Intake and results
-  intake_t key_pipe_intake;
-  logic    pipe_key_result_valid;
-  result_t pipe_key_result;
-  acl_result_t probe_pipe_result;
+  intake_t                                 key_pipe_intake;
+  logic                                    pipe_key_result_valid;
+  result_t                                 pipe_key_result;
+  acl_result_t                             probe_pipe_result;
 
   // Walks
-  logic        lpmupd_key_walk_valid;
-  walk_req_t   lpmupd_key_walk;
-  logic        key_lpmupd_walk_ready;
-  logic        pipe_lpmupd_walk_root_valid;
-  root_entry_t pipe_lpmupd_walk_root;
-  logic        pipe_lpmupd_walk_node_valid;
-  walk_node_t  pipe_lpmupd_walk_node;
-  logic        pipe_lpmupd_walk_host_valid;
-  walk_host_t  pipe_lpmupd_walk_host;
-  logic        pipe_lpmupd_walk_done;
+  logic                                    lpmupd_key_walk_valid;
+  walk_req_t                               lpmupd_key_walk;
+  logic                                    key_lpmupd_walk_ready;
+  logic                                    pipe_lpmupd_walk_root_valid;
+  root_entry_t                             pipe_lpmupd_walk_root;
+  logic                                    pipe_lpmupd_walk_node_valid;
+  walk_node_t                              pipe_lpmupd_walk_node;
+  logic                                    pipe_lpmupd_walk_host_valid;
+  walk_host_t                              pipe_lpmupd_walk_host;
+  logic                                    pipe_lpmupd_walk_done;
 
   // Bank use by lookups in the current clock
-  logic                  pipe_arb_root_use;
-  logic [NUM_LEVELS-1:0] pipe_arb_node_use;
-  logic                  pipe_arb_res_use;
-  logic [HOST_WAYS-1:0]  pipe_arb_host_use;
-  logic                  probe_arb_acl_use;
+  logic                                    pipe_arb_root_use;
+  logic              [NUM_LEVELS-1:0]      pipe_arb_node_use;
+  logic                                    pipe_arb_res_use;
+  logic              [ HOST_WAYS-1:0]      pipe_arb_host_use;
+  logic                                    probe_arb_acl_use;
 
   // Route engine bank requests
-  logic                                lpmupd_arb_root_valid;
-  root_acc_t                           lpmupd_arb_root;
-  logic                                arb_lpmupd_root_grant;
-  logic        [NUM_LEVELS-1:0]        lpmupd_arb_node_valid;
-  node_acc_t   [NUM_LEVELS-1:0]        lpmupd_arb_node;
-  logic        [NUM_LEVELS-1:0]        arb_lpmupd_node_grant;
-  logic                                lpmupd_arb_res_valid;
-  res_acc_t                            lpmupd_arb_res;
-  logic                                arb_lpmupd_res_grant;
-  logic        [ HOST_WAYS-1:0]        lpmupd_arb_host_valid;
-  host_acc_t   [ HOST_WAYS-1:0]        lpmupd_arb_host;
-  logic        [ HOST_WAYS-1:0]        arb_lpmupd_host_grant;
+  logic                                    lpmupd_arb_root_valid;
+  root_acc_t                               lpmupd_arb_root;
+  logic                                    arb_lpmupd_root_grant;
+  logic              [NUM_LEVELS-1:0]      lpmupd_arb_node_valid;
+  node_acc_t         [NUM_LEVELS-1:0]      lpmupd_arb_node;
+  logic              [NUM_LEVELS-1:0]      arb_lpmupd_node_grant;
+  logic                                    lpmupd_arb_res_valid;
+  res_acc_t                                lpmupd_arb_res;
+  logic                                    arb_lpmupd_res_grant;
+  logic              [ HOST_WAYS-1:0]      lpmupd_arb_host_valid;
+  host_acc_t         [ HOST_WAYS-1:0]      lpmupd_arb_host;
+  logic              [ HOST_WAYS-1:0]      arb_lpmupd_host_grant;
 
   // Allocator bank requests
-  logic        [NUM_LEVELS-1:0]        alloc_arb_node_valid;
-  node_acc_t   [NUM_LEVELS-1:0]        alloc_arb_node;
-  logic        [NUM_LEVELS-1:0]        arb_alloc_node_grant;
-  logic                                alloc_arb_res_valid;
-  res_acc_t                            alloc_arb_res;
-  logic                                arb_alloc_res_grant;
+  logic              [NUM_LEVELS-1:0]      alloc_arb_node_valid;
+  node_acc_t         [NUM_LEVELS-1:0]      alloc_arb_node;
+  logic              [NUM_LEVELS-1:0]      arb_alloc_node_grant;
+  logic                                    alloc_arb_res_valid;
+  res_acc_t                                alloc_arb_res;
+  logic                                    arb_alloc_res_grant;
 
   // ACL engine bank requests
-  logic        [NUM_TUPLES-1:0][1:0]   aclupd_arb_valid;
-  acl_acc_t    [NUM_TUPLES-1:0][1:0]   aclupd_arb_acc;
-  logic        [NUM_TUPLES-1:0][1:0]   arb_aclupd_grant;
+  logic              [NUM_TUPLES-1:0][1:0] aclupd_arb_valid;
+  acl_acc_t          [NUM_TUPLES-1:0][1:0] aclupd_arb_acc;
+  logic              [NUM_TUPLES-1:0][1:0] arb_aclupd_grant;
 
   // Granted update accesses
-  logic                                arb_pipe_root_valid;
-  root_acc_t                           arb_pipe_root;
-  logic        [NUM_LEVELS-1:0]        arb_pipe_node_valid;
-  node_acc_t   [NUM_LEVELS-1:0]        arb_pipe_node;
-  logic                                arb_pipe_res_valid;
-  res_acc_t                            arb_pipe_res;
-  logic        [ HOST_WAYS-1:0]        arb_pipe_host_valid;
-  host_acc_t   [ HOST_WAYS-1:0]        arb_pipe_host;
-  logic        [NUM_TUPLES-1:0][1:0]   arb_probe_acl_valid;
-  acl_acc_t    [NUM_TUPLES-1:0][1:0]   arb_probe_acl;
+  logic                                    arb_pipe_root_valid;
+  root_acc_t                               arb_pipe_root;
+  logic              [NUM_LEVELS-1:0]      arb_pipe_node_valid;
+  node_acc_t         [NUM_LEVELS-1:0]      arb_pipe_node;
+  logic                                    arb_pipe_res_valid;
+  res_acc_t                                arb_pipe_res;
+  logic              [ HOST_WAYS-1:0]      arb_pipe_host_valid;
+  host_acc_t         [ HOST_WAYS-1:0]      arb_pipe_host;
+  logic              [NUM_TUPLES-1:0][1:0] arb_probe_acl_valid;
+  acl_acc_t          [NUM_TUPLES-1:0][1:0] arb_probe_acl;
 
   // Bank read data, one clock after the access
-  root_entry_t                         pipe_upd_root_rdata;
-  node_word_t  [NUM_LEVELS-1:0]        pipe_upd_node_rdata;
-  res_word_t                           pipe_upd_res_rdata;
-  host_bucket_t [HOST_WAYS-1:0]        pipe_upd_host_rdata;
-  acl_bucket_t [NUM_TUPLES-1:0][1:0]   probe_aclupd_rdata;
+  root_entry_t                             pipe_upd_root_rdata;
+  node_word_t        [NUM_LEVELS-1:0]      pipe_upd_node_rdata;
+  res_word_t                               pipe_upd_res_rdata;
+  host_bucket_t      [ HOST_WAYS-1:0]      pipe_upd_host_rdata;
+  acl_bucket_t       [NUM_TUPLES-1:0][1:0] probe_aclupd_rdata;
 
   // Intake bubble
-  logic arb_key_bubble;
-  logic key_arb_intake_busy;
+  logic                                    arb_key_bubble;
+  logic                                    key_arb_intake_busy;
 
   // ACL tables seen by the probe
-  acl_mask_t  [NUM_TUPLES-1:0] aclupd_probe_mask;
-  acl_stash_t [NUM_TUPLES-1:0] aclupd_probe_stash;
-  logic                        aclupd_version;
+  acl_mask_t         [NUM_TUPLES-1:0]      aclupd_probe_mask;
+  acl_stash_t        [NUM_TUPLES-1:0]      aclupd_probe_stash;
+  logic                                    aclupd_version;
 
   // Allocator
-  logic        lpmupd_alloc_req_valid;
-  alloc_req_t  lpmupd_alloc_req;
-  logic        alloc_lpmupd_req_ready;
-  logic        alloc_lpmupd_rsp_valid;
-  alloc_rsp_t  alloc_lpmupd_rsp;
-  logic        lpmupd_alloc_free_valid;
-  alloc_free_t lpmupd_alloc_free;
-  logic        alloc_lpmupd_free_ready;
+  logic                                    lpmupd_alloc_req_valid;
+  alloc_req_t                              lpmupd_alloc_req;
+  logic                                    alloc_lpmupd_req_ready;
+  logic                                    alloc_lpmupd_rsp_valid;
+  alloc_rsp_t                              alloc_lpmupd_rsp;
+  logic                                    lpmupd_alloc_free_valid;
+  alloc_free_t                             lpmupd_alloc_free;
+  logic                                    alloc_lpmupd_free_ready;
 
   // Engine commands and completions
-  logic       cmd_lpmupd_valid;
-  route_cmd_t cmd_lpmupd_cmd;
-  logic       lpmupd_cmd_ready;
-  logic       lpmupd_cmd_done_valid;
-  status_e    lpmupd_cmd_done_status;
-  logic       cmd_lpmupd_done_ready;
-  logic       cmd_aclupd_valid;
-  acl_cmd_t   cmd_aclupd_cmd;
-  logic       aclupd_cmd_ready;
-  logic       aclupd_cmd_done_valid;
-  status_e    aclupd_cmd_done_status;
-  logic       cmd_aclupd_done_ready;
+  logic                                    cmd_lpmupd_valid;
+  route_cmd_t                              cmd_lpmupd_cmd;
+  logic                                    lpmupd_cmd_ready;
+  logic                                    lpmupd_cmd_done_valid;
+  status_e                                 lpmupd_cmd_done_status;
+  logic                                    cmd_lpmupd_done_ready;
+  logic                                    cmd_aclupd_valid;
+  acl_cmd_t                                cmd_aclupd_cmd;
+  logic                                    aclupd_cmd_ready;
+  logic                                    aclupd_cmd_done_valid;
+  status_e                                 aclupd_cmd_done_status;
+  logic                                    cmd_aclupd_done_ready;
 
   // Status, counters and occupancy
-  logic                lpmupd_init_done;
-  logic                aclupd_init_done;
-  logic                init_done;
-  logic                lpmupd_busy;
-  logic                aclupd_busy;
-  logic                aclupd_cleanup;
-  logic                key_cmd_lookup_strobe;
-  logic                key_cmd_walk_strobe;
-  logic                arb_cmd_bubble_strobe;
-  lpm_stats_t          lpmupd_cmd_stats;
-  acl_stats_t          aclupd_cmd_stats;
-  alloc_free_words_t   alloc_cmd_free_words;
-  logic [ACTION_W-1:0] cmd_default_action;
+  logic                                    lpmupd_init_done;
+  logic                                    aclupd_init_done;
+  logic                                    init_done;
+  logic                                    lpmupd_busy;
+  logic                                    alloc_busy;
+  logic                                    route_busy;
+  logic                                    aclupd_busy;
+  logic                                    aclupd_cleanup;
+  logic                                    key_cmd_lookup_strobe;
+  logic                                    key_cmd_walk_strobe;
+  logic                                    arb_cmd_bubble_strobe;
+  lpm_stats_t                              lpmupd_cmd_stats;
+  acl_stats_t                              aclupd_cmd_stats;
+  alloc_free_words_t                       alloc_cmd_free_words;
+  logic              [  ACTION_W-1:0]      cmd_default_action;
 
-  assign init_done = lpmupd_init_done & aclupd_init_done;
+  assign init_done  = lpmupd_init_done & aclupd_init_done;
+
+  // Freed arrays still in quarantine are route update work too
+  assign route_busy = lpmupd_busy | alloc_busy;
 
   brl_rst_sync u_rst_sync (
       .clk       (clk),
@@ -263,7 +268,7 @@ module brl_top
       .key_cmd_lookup_strobe (key_cmd_lookup_strobe),
       .key_cmd_walk_strobe   (key_cmd_walk_strobe),
       .arb_cmd_bubble_strobe (arb_cmd_bubble_strobe),
-      .lpmupd_busy           (lpmupd_busy),
+      .lpmupd_busy           (route_busy),
       .aclupd_busy           (aclupd_busy),
       .aclupd_cleanup        (aclupd_cleanup),
       .aclupd_version        (aclupd_version),
@@ -374,17 +379,17 @@ module brl_top
   );
 
   brl_acl_probe u_acl_probe (
-      .clk                 (clk),
-      .rst_n               (rst_sync_n),
-      .key_probe_intake    (key_pipe_intake),
-      .aclupd_probe_mask   (aclupd_probe_mask),
-      .aclupd_probe_stash  (aclupd_probe_stash),
-      .cmd_default_action  (cmd_default_action),
-      .probe_arb_acl_use   (probe_arb_acl_use),
-      .arb_probe_acl_valid (arb_probe_acl_valid),
-      .arb_probe_acl       (arb_probe_acl),
-      .probe_aclupd_rdata  (probe_aclupd_rdata),
-      .probe_pipe_result   (probe_pipe_result)
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .key_probe_intake   (key_pipe_intake),
+      .aclupd_probe_mask  (aclupd_probe_mask),
+      .aclupd_probe_stash (aclupd_probe_stash),
+      .cmd_default_action (cmd_default_action),
+      .probe_arb_acl_use  (probe_arb_acl_use),
+      .arb_probe_acl_valid(arb_probe_acl_valid),
+      .arb_probe_acl      (arb_probe_acl),
+      .probe_aclupd_rdata (probe_aclupd_rdata),
+      .probe_pipe_result  (probe_pipe_result)
   );
 
   brl_lpm_upd u_lpm_upd (
@@ -454,7 +459,8 @@ module brl_top
       .arb_alloc_res_grant    (arb_alloc_res_grant),
       .pipe_upd_node_rdata    (pipe_upd_node_rdata),
       .pipe_upd_res_rdata     (pipe_upd_res_rdata),
-      .alloc_cmd_free_words   (alloc_cmd_free_words)
+      .alloc_cmd_free_words   (alloc_cmd_free_words),
+      .alloc_busy             (alloc_busy)
   );
 
   brl_acl_upd u_acl_upd (

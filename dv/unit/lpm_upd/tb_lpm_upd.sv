@@ -150,7 +150,8 @@ module tb_lpm_upd;
       .arb_alloc_res_grant    (arb_alloc_res_grant),
       .pipe_upd_node_rdata    (pipe_upd_node_rdata),
       .pipe_upd_res_rdata     (pipe_upd_res_rdata),
-      .alloc_cmd_free_words   (alloc_cmd_free_words)
+      .alloc_cmd_free_words   (alloc_cmd_free_words),
+      .alloc_busy             ()
   );
 
   tb_route_banks u_banks (
