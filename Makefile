@@ -10,9 +10,9 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 
-# Verilator options shared by every simulation build. -O2 keeps the compile short.
-SIM_FLAGS := --binary --timing --assert -Wall -Wno-fatal -j $(JOBS) \
-	--x-assign unique --x-initial unique -O2 --output-split 20000 -CFLAGS -O1
+# Verilator options shared by every simulation build; run_tests.sh compiles the C++
+SIM_FLAGS := --assert -Wall -Wno-fatal --x-assign unique --x-initial unique -O2 \
+	--output-split 20000
 
 # Top-level tests run by make test, and those outside CI
 TOP_TESTS ?= $(shell cat dv/tests/ci_tests.txt 2>/dev/null)
