@@ -261,10 +261,11 @@ invalid when any of these holds:
 * the packet has fewer beats than its opcode needs (``cmd_tlast`` early), or
   more (``cmd_tlast`` missing on the last beat; the extra beats up to and
   including the one with ``cmd_tlast`` are discarded),
-* the VRF is ``NUM_VRF`` or larger,
+* the VRF is ``NUM_VRF`` or larger (only possible in the small build),
 * a route command has an IPv4 length over 32, or an IPv6 length from 65 to
   127 or over 128,
-* an ACL command names a tuple of ``NUM_TUPLES`` or more, a source or
+* an ACL command names a tuple of ``NUM_TUPLES`` or more (only possible in
+  the small build), a source or
   destination length over 32 (IPv4) or 128 (IPv6), or a port length over 16,
 * an ACL stage command's mask differs from the mask of a tuple that holds
   rules.
@@ -311,7 +312,8 @@ inside the block, but completions always leave in command order. Each engine
 runs its commands in order.
 
 A command is in flight from the clock its last beat is accepted until the
-clock its completion is transferred. A route command's effect becomes visible
+clock its completion is transferred, both included, so a lookup transferred in
+either of those clocks may see the command's effect or not. A route command's effect becomes visible
 to lookups at one clock between those two. Every lookup result equals the
 answer of a table in which each command in flight at the lookup's request has
 either taken effect or not, and each command completed before the request has
@@ -360,7 +362,8 @@ Address    Name               Type   Contents
                                      [2] ACL engine busy, [3] active ACL
                                      version, [4] ACL cleanup running
 ``0x014``  ``CONTROL``        RW     [3:0] ACL default action (reset 0),
-                                     [8] write 1 to clear every counter (reads 0)
+                                     [8] write 1 to clear every counter (reads 0),
+                                     other bits read 0
 ``0x020``  ``LOOKUPS``        RO     Lookup requests accepted
 ``0x024``  ``WALKS``          RO     Trie walks issued by the route engine
 ``0x028``  ``BUBBLES``        RO     Intake slots forced idle for updates
