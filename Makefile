@@ -18,7 +18,7 @@ SIM_FLAGS := --assert -Wall -Wno-fatal --x-assign unique --x-initial unique -O2 
 TOP_TESTS ?= $(shell cat dv/tests/ci_tests.txt 2>/dev/null)
 UNIT_TESTS ?= $(shell cat dv/unit/ci_units.txt 2>/dev/null)
 
-.PHONY: all lint test elab synth pnr perf clean
+.PHONY: all lint test elab synth pnr perf mutants clean
 
 all: lint test elab
 
@@ -52,6 +52,12 @@ elab:
 	    { echo "elab: $$b failed, see build/$$b/elab.log"; exit 1; }; \
 	  echo "elab: $$b clean"; \
 	done
+
+# Deliberate one-line test bugs, each run on a copy of rtl/ against its unit test
+MUTANT_UNITS ?= keyarb pipe probe acl_upd cmd
+
+mutants:
+	@python3 dv/scripts/mutants.py run --units $(MUTANT_UNITS)
 
 synth:
 	@BUILD=$(BUILD) syn/run.sh synth
