@@ -176,5 +176,10 @@ We believe all four survivors are equivalent, and none has a waiver yet:
   ``path_valid_q``, which no walk report sets while the engine is idle and
   which is not read before the next walk.
 
-Rows 17, 22 and 23 still need a proof with eqy or mcy before their waivers go
-in.
+Rows 22 and 23 are waived with these reasons, which uses both waivers that
+the table allows. Row 17 has no proof yet (the equivalence checks ran out of
+time), so it still counts as a survivor, and the share of the route engine and
+allocator stays out of ``make mutants`` until it is proved or a test catches
+it. ``make mutants`` runs the shares of ``keyarb``, ``pipe``, ``probe``,
+``acl_upd`` and ``cmd``. Rows 6 and 26 leave the table under the rule above,
+and the draw that replaces them has not been made yet.
