@@ -341,6 +341,7 @@ package brl_ref_pkg;
     acl_set_masks[0] = {};
     acl_set_after[seq_now] = 0;
     acl_active_version = 1'b0;
+    last_error = '0;
     foreach (tuple_staged_count[t]) begin
       tuple_staged_count[t] = 0;
       tuple_active_count[t] = 0;

@@ -54,7 +54,8 @@ build() {
     small=$(cd "$dir" && ls V*.cpp | sed 's/\.cpp$/.o/' | grep -vxF "$large")
     if $mk V${top}__pch.h.fast.gch V${top}__pch.h.slow.gch >>"$dir.build.log" 2>&1 &&
       { [ -z "$large" ] || make -C "$dir" -f "V$top.mk" -j "${JOBS:-4}" OPT_FAST=-O0 \
-        OPT_SLOW=-O0 OPT_GLOBAL=-O1 VK_PCH_I_FAST="-include V${top}__pch.h" $large \
+        OPT_SLOW=-O0 OPT_GLOBAL=-O1 VK_PCH_I_FAST="-include V${top}__pch.h" \
+        VK_PCH_I_SLOW="-include V${top}__pch.h" $large \
         >>"$dir.build.log" 2>&1; } &&
       $mk $small >>"$dir.build.log" 2>&1 &&
       $mk "V$top" >>"$dir.build.log" 2>&1; then

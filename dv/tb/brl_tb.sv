@@ -67,7 +67,7 @@ module brl_tb;
   end
 
   initial begin
-    watchdog_limit = 2_000_000;
+    watchdog_limit = brl_ref_pkg::LARGE_BUILD ? 1_500_000 : 800_000;
     void'($value$plusargs("WATCHDOG=%d", watchdog_limit));
   end
 
@@ -82,11 +82,34 @@ module brl_tb;
     end
   end
 
+  // req_ready may only move at a clock edge or with the reset, as it comes from registers
+  // The edge time is written blocking so that a change later in the same time step sees it
+  realtime last_edge_time;
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk) last_edge_time = $realtime;
+  /* verilator lint_on BLKSEQ */
+  always @(req_ready) begin
+    if (rst_n && $realtime != last_edge_time)
+      u_sb.fail($sformatf(
+                "req_ready changed %.2f ns after the clock edge", $realtime - last_edge_time));
+  end
+
   // Asynchronous reset, asserted away from the clock edge
   task automatic reset_pulse(input int clocks = 5);
     #(CLOCK_PERIOD / 4);
     rst_n = 1'b0;
     repeat (clocks) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // Split form, so that a test can drive every port in the first clock after the release
+  task automatic reset_assert();
+    #(CLOCK_PERIOD / 4);
+    rst_n = 1'b0;
+  endtask
+
+  task automatic reset_release();
     @(negedge clk);
     rst_n = 1'b1;
   endtask

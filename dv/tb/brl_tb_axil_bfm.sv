@@ -38,6 +38,11 @@ module brl_tb_axil_bfm (
 
   int timeout_clocks = 5000;
 
+  // Handshake skew: a positive data_delay holds wvalid back after awvalid, a negative one holds
+  // awvalid back after wvalid, and response_delay holds bready or rready low after the address
+  int data_delay = 0;
+  int response_delay = 0;
+
   // Inputs change a little after the clock edge, with blocking assignments. The simulator
   // can drop the later of two nonblocking writes made across task calls in one time step.
   localparam realtime DRIVE_SKEW = 0.1ns;
@@ -50,12 +55,12 @@ module brl_tb_axil_bfm (
     bit data_now;
     int waited;
     #(DRIVE_SKEW);
-    axil_awvalid = 1'b1;
+    axil_awvalid = (data_delay >= 0);
     axil_awaddr = addr;
-    axil_wvalid = 1'b1;
+    axil_wvalid = (data_delay <= 0);
     axil_wdata = data;
     axil_wstrb = strb;
-    axil_bready = 1'b1;
+    axil_bready = (response_delay == 0);
     address_done = 1'b0;
     data_done = 1'b0;
     waited = 0;
@@ -73,6 +78,8 @@ module brl_tb_axil_bfm (
         data_done   = 1'b1;
         axil_wvalid = 1'b0;
       end
+      if (waited + 1 == data_delay && !data_done) axil_wvalid = 1'b1;
+      if (waited + 1 == -data_delay && !address_done) axil_awvalid = 1'b1;
       if (++waited > timeout_clocks) begin
         brl_tb.u_sb.fail($sformatf("AXI4-Lite write 0x%03h: no awready or wready", addr));
         axil_awvalid = 1'b0;
@@ -80,6 +87,11 @@ module brl_tb_axil_bfm (
         axil_bready  = 1'b0;
         return;
       end
+    end
+    if (response_delay != 0) begin
+      repeat (response_delay) @(posedge clk);
+      #(DRIVE_SKEW);
+      axil_bready = 1'b1;
     end
     do begin
       @(posedge clk);
@@ -114,7 +126,11 @@ module brl_tb_axil_bfm (
     end while (!axil_arready);
     #(DRIVE_SKEW);
     axil_arvalid = 1'b0;
-    axil_rready  = 1'b1;
+    if (response_delay != 0) begin
+      repeat (response_delay) @(posedge clk);
+      #(DRIVE_SKEW);
+    end
+    axil_rready = 1'b1;
     do begin
       @(posedge clk);
       if (++waited > timeout_clocks) begin

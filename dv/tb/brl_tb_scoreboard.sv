@@ -356,20 +356,24 @@ module brl_tb_scoreboard
     int ready_low;
     window_result_bits = {window_result_bits[30:0], result_now};
     window_ready_low_bits = {window_ready_low_bits[30:0], ready_low_now};
+    window_fill++;
+
+    // Requests from the window start reach the result port one latency later
+    if (window_fill >= 32) begin
+      ready_low = $countones(window_ready_low_bits);
+      if (ready_low > window_worst_ready_low) window_worst_ready_low = ready_low;
+      if (ready_low > window_max_ready_low)
+        fail($sformatf("req_ready low %0d times in the last 32 clocks", ready_low));
+    end
+    if (window_fill <= LOOKUP_LATENCY) return;
     window_cycles++;
     window_results += result_now;
-    if (window_fill < 32) begin
-      window_fill++;
-      return;
+    if (window_fill >= LOOKUP_LATENCY + 32) begin
+      results = $countones(window_result_bits);
+      if (results < window_worst_results) window_worst_results = results;
+      if (results < window_min_results)
+        fail($sformatf("only %0d results in the last 32 clocks", results));
     end
-    results   = $countones(window_result_bits);
-    ready_low = $countones(window_ready_low_bits);
-    if (results < window_worst_results) window_worst_results = results;
-    if (ready_low > window_worst_ready_low) window_worst_ready_low = ready_low;
-    if (results < window_min_results)
-      fail($sformatf("only %0d results in the last 32 clocks", results));
-    if (ready_low > window_max_ready_low)
-      fail($sformatf("req_ready low %0d times in the last 32 clocks", ready_low));
   endfunction
 
   function automatic void window_start(int min_results, int max_ready_low);

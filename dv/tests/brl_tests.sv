@@ -12,6 +12,8 @@ module brl_tests;
   bit stream_stop;
   bit lookup_busy;
   bit command_busy;
+  int lookup_waiters;
+  int command_waiters;
   bit [15:0] directed_tag;
 
   acl_key_t route_probes[$];
@@ -68,9 +70,20 @@ module brl_tests;
   endfunction
 
   // Bus wrappers
+  // A waiting caller is served before a background stream takes the port again. The streams
+  // release and retake a port in the same time step, so polling at the clock edge never wins.
   task automatic take_command_port();
-    while (command_busy) @(posedge brl_tb.clk);
+    command_waiters++;
+    wait (!command_busy);
     command_busy = 1'b1;
+    command_waiters--;
+  endtask
+
+  task automatic take_lookup_port();
+    lookup_waiters++;
+    wait (!lookup_busy);
+    lookup_busy = 1'b1;
+    lookup_waiters--;
   endtask
 
   task automatic route_add(input bit [11:0] vrf, input bit [127:0] pfx, input int len,
@@ -119,8 +132,7 @@ module brl_tests;
                         input bit [127:0] src = '0, input bit [15:0] sport = '0,
                         input bit [15:0] dport = '0, input bit [7:0] proto = '0,
                         input bit [5:0] dscp = '0, input int tag = -1);
-    while (lookup_busy) @(posedge brl_tb.clk);
-    lookup_busy = 1'b1;
+    take_lookup_port();
     brl_tb.u_lookup.lookup(.vrf(vrf), .fam(fam), .dst(dst), .src(src), .sport(sport), .dport(dport),
                            .proto(proto), .dscp(dscp), .tag(tag));
     lookup_busy = 1'b0;
@@ -263,6 +275,7 @@ module brl_tests;
     while (!stream_stop) begin
       int pick;
       acl_key_t key;
+      wait (lookup_waiters == 0 && !lookup_busy);
       pick = $urandom_range(99);
       if (acl_probes.size() != 0 && (pick < 40 || route_probes.size() == 0)) begin
         key = acl_probes[$urandom_range(acl_probes.size()-1)];
@@ -318,6 +331,8 @@ module brl_tests;
     stream_stop = 1'b0;
     lookup_busy = 1'b0;
     command_busy = 1'b0;
+    lookup_waiters = 0;
+    command_waiters = 0;
     directed_tag = '0;
     seed = 1;
     void'($value$plusargs("SEED=%d", seed));

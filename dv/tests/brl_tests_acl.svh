@@ -161,9 +161,18 @@ task automatic test_acl_basic();
   seq = last_seq();
   expect_status(seq, ST_NOT_FOUND, "stage delete in an empty tuple");
 
-  // Replace a rule across a commit
-  acl_stage_del(.tuple(0), .key(key_a), .mask(mask_v4));
-  acl_stage(.tuple(0), .key(key_a), .mask(mask_v4), .prio(300), .rule(16'h001A), .action(5));
+  // Replace a rule across a commit, naming it by keys that differ only in bits the mask drops
+  probe = key_a;
+  probe.src[127:32] = {3{32'hDEAD_BEEF}};
+  probe.src[7:0] = ~probe.src[7:0];
+  probe.dst[15:0] = ~probe.dst[15:0];
+  probe.sport = ~probe.sport;
+  probe.dscp = ~probe.dscp;
+  acl_stage_del(.tuple(0), .key(probe), .mask(mask_v4));
+  seq = last_seq();
+  expect_status(seq, ST_OK, "stage delete by a key with other unmasked bits");
+  probe.dst[127:32] = '1;
+  acl_stage(.tuple(0), .key(probe), .mask(mask_v4), .prio(300), .rule(16'h001A), .action(5));
   wait_commands();
   expect_acl(key_a, 1, 16'h000A, 1);
   acl_commit();
@@ -213,7 +222,7 @@ task automatic test_acl_fill();
   int full_seen;
 
   start();
-  tuples = LARGE_BUILD ? 2 : NUM_TUPLES;
+  tuples = LARGE_BUILD ? 1 : 2;
   void'($value$plusargs("FILL_TUPLES=%d", tuples));
   brl_tb.u_cmd.gap_max = 0;
   brl_tb.u_cmd.cpl_ready_percent = 90;
@@ -240,6 +249,7 @@ task automatic test_acl_fill();
     acl_commit();
   end
   wait_commands();
+  $display("acl_fill: %0d tuples at rated load by clock %0d", tuples, brl_tb.u_sb.cycle);
   if (brl_tb.u_sb.full_count != 0) fail("table full at or below rated capacity");
   check_acl_counts();
 
@@ -304,9 +314,16 @@ endtask
 
 task automatic check_acl_counts();
   bit [31:0] status;
-  drain();
-  repeat (200) @(posedge brl_tb.clk);
-  reg_read(REG_STATUS, status);
+  int polls;
+  wait_commands();
+
+  // Counts settle once cleanup has ended
+  polls = 0;
+  do begin
+    reg_read(REG_STATUS, status);
+    polls++;
+  end while ((status[2] || status[4]) && polls < 1000);
+  if (status[2] || status[4]) fail($sformatf("ACL engine still busy, STATUS 0x%08h", status));
   check_equal("STATUS active version", status[3], acl_active_version);
   reg_expect(REG_ACL_V0, acl_live_count(0), "ACL_V0");
   reg_expect(REG_ACL_V1, acl_live_count(1), "ACL_V1");

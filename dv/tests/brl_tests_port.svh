@@ -66,7 +66,18 @@ task automatic test_init_regs();
   reg_expect(REG_CONTROL, 32'h5, "CONTROL after empty strobe");
   reg_write(REG_CONTROL, 32'h0000_00FC, 4'h1);
   reg_expect(REG_CONTROL, 32'hC, "CONTROL reserved bits");
+
+  // Address and data on different clocks, responses held off
+  brl_tb.u_axil.data_delay = 3;
+  reg_write(REG_CONTROL, 32'h6);
+  brl_tb.u_axil.data_delay = -3;
+  brl_tb.u_axil.response_delay = 5;
+  reg_expect(REG_CONTROL, 32'h6, "CONTROL after data behind address");
   reg_write(REG_CONTROL, 32'h5);
+  reg_write(REG_ID, 32'h0);
+  brl_tb.u_axil.data_delay = 0;
+  brl_tb.u_axil.response_delay = 0;
+  reg_expect(REG_CONTROL, 32'h5, "CONTROL after address behind data");
 
   // Lookups with the default action, some with an out-of-range VRF
   for (int i = 0; i < 20; i++)
@@ -104,7 +115,31 @@ task automatic test_init_regs();
   check_acl_counts();
   reg_read(REG_WALKS, data);
   if (data == 0) fail("WALKS is zero after route commands");
-  for (int bank = 0; bank <= 16; bank++) reg_read(REG_FREE_WORDS + 12'(4 * bank), data);
+  begin
+    longint node_free;
+    longint node_words;
+    node_words = LARGE_BUILD ? 524_288 : 32_768;
+    node_free  = 0;
+    for (int bank = 0; bank < 16; bank++) begin
+      reg_read(REG_FREE_WORDS + 12'(4 * bank), data);
+      node_free += data;
+    end
+    if (node_free == 0 || node_free > node_words)
+      fail($sformatf("FREE_WORDS of the node banks add up to %0d of %0d", node_free, node_words));
+    reg_read(REG_FREE_WORDS + 12'h40, data);
+    if (data == 0 || data > node_words)
+      fail($sformatf("FREE_WORDS of the result bank reads %0d of %0d slots", data, node_words));
+  end
+
+  // CPL_OK moves when the completion is transferred, not before
+  brl_tb.u_cmd.cpl_ready_percent = 0;
+  reg_read(REG_CPL_OK, data);
+  route_add(.vrf(1), .pfx(v4(10, 5, 0, 0)), .len(16), .nh(20'h00005));
+  repeat (300) @(posedge brl_tb.clk);
+  reg_expect(REG_CPL_OK, data, "CPL_OK with the completion held off");
+  brl_tb.u_cmd.cpl_ready_percent = 70;
+  wait_commands();
+  reg_expect(REG_CPL_OK, data + 1, "CPL_OK after the completion");
 
   // Counter clear through byte 1 alone keeps the default action
   reg_write(REG_CONTROL, 32'h0000_0100, 4'h2);
@@ -113,7 +148,7 @@ task automatic test_init_regs();
     if (read_only[i] >= REG_LOOKUPS && read_only[i] <= REG_CPL_INVALID)
       reg_expect(read_only[i], 0, $sformatf("counter 0x%03h after clear", read_only[i]));
   end
-  reg_expect(REG_ROUTES_V4, 1, "ROUTES_V4 after counter clear");
+  reg_expect(REG_ROUTES_V4, 2, "ROUTES_V4 after counter clear");
   expect_route(1, V4, v4(10, 1, 1, 1), 1, 20'h00001, 8);
   reg_expect(REG_LOOKUPS, 1, "LOOKUPS after clear");
 endtask
@@ -293,6 +328,7 @@ task automatic update_stream();
   while (!stream_stop) begin
     acl_key_t key;
     int len;
+    wait (command_waiters == 0 && !command_busy);
     key = random_v4_key();
     len = realistic_len(V4);
     if (routes.size() < 200 || $urandom_range(1) == 0) begin
@@ -328,6 +364,19 @@ task automatic offered_lookups(input int count);
   end
 endtask
 
+task automatic wait_engines_idle();
+  bit [31:0] status;
+  int polls;
+  wait_commands();
+  polls = 0;
+  do begin
+    reg_read(REG_STATUS, status);
+    polls++;
+  end while ((status[1] || status[2] || status[4]) && polls < 1000);
+  if (status[1] || status[2] || status[4])
+    fail($sformatf("engines still busy, STATUS 0x%08h", status));
+endtask
+
 task automatic test_latency_throughput();
   bit [31:0] bubbles;
   int count;
@@ -344,13 +393,12 @@ task automatic test_latency_throughput();
   wait_commands();
 
   // No updates: one result and one request every clock
+  wait_engines_idle();
   fork
     offered_lookups(count);
-    begin
-      repeat (LOOKUP_LATENCY + 8) @(posedge brl_tb.clk);
-      brl_tb.u_sb.window_start(32, 0);
-    end
+    brl_tb.u_sb.window_start(32, 0);
   join
+  repeat (LOOKUP_LATENCY) @(posedge brl_tb.clk);
   brl_tb.u_sb.window_on = 1'b0;
   $display(
       "throughput, no updates: %0d results in %0d clocks, worst 32-clock window %0d, req_ready low at most %0d",
@@ -363,6 +411,19 @@ task automatic test_latency_throughput();
   $display("latency, no updates: %0d to %0d clocks", brl_tb.u_sb.latency_min,
            brl_tb.u_sb.latency_max);
 
+  // Result port held off with requests still offered, then released
+  fork
+    offered_lookups(400);
+    begin
+      brl_tb.u_lookup.res_ready_percent = 0;
+      repeat (300) @(posedge brl_tb.clk);
+      $display("result port held off for 300 clocks: %0d lookups accepted, req_ready %0d",
+               brl_tb.u_sb.waiting.size(), brl_tb.req_ready);
+      brl_tb.u_lookup.res_ready_percent = 100;
+    end
+  join
+  drain();
+
   // Both engines saturated
   reg_read(REG_BUBBLES, bubbles);
   stream_stop = 1'b0;
@@ -372,13 +433,10 @@ task automatic test_latency_throughput();
       repeat (400) @(posedge brl_tb.clk);
       fork
         offered_lookups(2 * count);
-        begin
-          repeat (LOOKUP_LATENCY + 8) @(posedge brl_tb.clk);
-          brl_tb.u_sb.window_start(31, 1);
-        end
+        brl_tb.u_sb.window_start(31, 1);
       join
-      brl_tb.u_sb.window_on = 1'b0;
       stream_stop = 1'b1;
+      brl_tb.u_sb.window_on = 1'b0;
     end
   join
   $display(
@@ -392,13 +450,14 @@ task automatic test_latency_throughput();
     $display("forced bubbles while saturated: %0d, route commands %0d at mean %.1f clocks",
              after - bubbles, brl_tb.u_sb.route_cmd_count,
              real'(brl_tb.u_sb.route_cmd_clocks) / brl_tb.u_sb.route_cmd_count);
+    if (after == bubbles) fail("no forced bubble, so the update engines were never saturated");
   end
   $display("latency overall: %0d to %0d clocks over %0d lookups", brl_tb.u_sb.latency_min,
            brl_tb.u_sb.latency_max, brl_tb.u_sb.latency_samples);
 endtask
 
 // Traffic on every port, stopped by a reset
-task automatic traffic_then_reset(input int clocks);
+task automatic traffic_start();
   brl_tb.u_lookup.res_ready_percent = 30;
   brl_tb.u_cmd.cpl_ready_percent = 50;
   stream_stop = 1'b0;
@@ -406,12 +465,20 @@ task automatic traffic_then_reset(input int clocks);
     lookup_stream();
     update_stream();
   join_none
+endtask
+
+task automatic traffic_quiet();
+  brl_tb.u_lookup.res_ready_percent = 100;
+  brl_tb.u_cmd.cpl_ready_percent = 100;
+endtask
+
+task automatic traffic_then_reset(input int clocks);
+  traffic_start();
   repeat (clocks) @(posedge brl_tb.clk);
   stream_stop = 1'b1;
   brl_tb.reset_pulse(6);
   wait fork;
-  brl_tb.u_lookup.res_ready_percent = 100;
-  brl_tb.u_cmd.cpl_ready_percent = 100;
+  traffic_quiet();
 endtask
 
 task automatic test_reset_traffic();
@@ -454,20 +521,34 @@ task automatic test_reset_traffic();
   drain();
 
   // A second reset, and every port used in the first clock after it
-  traffic_then_reset(200 + $urandom_range(300));
+  traffic_start();
+  repeat (200 + $urandom_range(300)) @(posedge brl_tb.clk);
+  stream_stop = 1'b1;
+  brl_tb.reset_assert();
+  wait fork;
+  repeat (6) @(posedge brl_tb.clk);
+  traffic_quiet();
+  brl_tb.u_cmd.gap_max = 0;
+  brl_tb.u_lookup.load_percent = 100;
+  brl_tb.reset_release();
   fork
     route_add(.vrf(3), .pfx(v4(10, 3, 0, 0)), .len(16), .nh(20'h00416));
     lookup(.vrf(3), .fam(V4), .dst(v4(10, 3, 2, 2)), .tag(16'hBEEF));
     reg_expect(REG_ID, ID_VALUE, "ID in the first clock after reset");
     reg_write(REG_CONTROL, 32'h3);
     begin
-      for (int i = 0; i < 500; i++) begin
-        @(posedge brl_tb.clk);
+      @(posedge brl_tb.clk);
+      if (!brl_tb.cmd_tvalid || !brl_tb.req_valid || !brl_tb.axil_arvalid ||
+          !brl_tb.axil_awvalid || !brl_tb.axil_wvalid)
+        fail("a port was not driven in the first clock after reset");
+      for (int i = 1; i < 500; i++) begin
         if (brl_tb.req_ready || brl_tb.cmd_tready)
           fail($sformatf("req_ready or cmd_tready high %0d clocks after reset", i));
+        @(posedge brl_tb.clk);
       end
     end
   join
+  brl_tb.u_cmd.gap_max = 3;
   seq = last_seq();
   expect_status(seq, ST_OK, "route add presented in the first clock after reset");
   drain();

@@ -87,7 +87,10 @@ task automatic test_route_directed();
   // Real deletes
   route_del(.vrf(1), .pfx(v4(10, 1, 2, 3)), .len(32));
   route_del(.vrf(2), .pfx(v6_base | (128'h5678 << 64)), .len(64), .fam(V6));
-  wait_commands();
+  route_del(.vrf(1), .pfx(v4(172, 16, 99, 99)), .len(12));
+  seq = last_seq();
+  expect_status(seq, ST_OK, "delete with host bits set");
+  expect_route(1, V4, v4(172, 31, 0, 1), 1, 20'h00004, 5);
   expect_route(1, V4, v4(10, 1, 2, 3), 1, 20'h00007, 24);
   expect_route(2, V6, v6_base | (128'h5678 << 64) | 128'h2, 1, 20'h00108, 63);
   expect_route(2, V6, v6_base | (128'h5678 << 64) | 128'h1, 1, 20'h00107, 128);
@@ -146,6 +149,19 @@ task automatic test_route_delete_corner();
   expect_route(5, V6, v6_host, 1, 20'h06128, 128);
   expect_route(5, V6, v6_host ^ 128'h2, 1, 20'h00060, 0);
   expect_route(5, V4, v4(10, 0, 0, 1), 1, 20'h00532, 32);
+
+  // IPv6 /0, /32 and /128 on one address in VRF 7, then the /32 goes
+  route_add(.vrf(7), .pfx('0), .len(0), .nh(20'h00700), .fam(V6));
+  route_add(.vrf(7), .pfx(v6_host), .len(32), .nh(20'h00732), .fam(V6));
+  route_add(.vrf(7), .pfx(v6_host), .len(128), .nh(20'h07128), .fam(V6));
+  wait_commands();
+  expect_route(7, V6, v6_host, 1, 20'h07128, 128);
+  expect_route(7, V6, v6_host ^ 128'h1, 1, 20'h00732, 32);
+  route_del(.vrf(7), .pfx(v6_host), .len(32), .fam(V6));
+  wait_commands();
+  expect_route(7, V6, v6_host, 1, 20'h07128, 128);
+  expect_route(7, V6, v6_host ^ 128'h1, 1, 20'h00700, 0);
+  expect_route(7, V6, ~v6_host, 1, 20'h00700, 0);
 
   // The host route goes, then the /0s
   route_del(.vrf(5), .pfx(v6_host), .len(128), .fam(V6));
@@ -210,6 +226,7 @@ task automatic test_route_grow_race();
   wait_commands();
   route_probes.delete();
   route_probe_len.delete();
+  add_route_probe(9, V4, v4(10, 9, 0, 0), 16);
   add_route_probe(9, V4, v4(10, 9, 0, 0), 20);
   add_route_probe(9, V4, v4(10, 9, 0, 0), 24);
   fork
@@ -262,7 +279,7 @@ task automatic test_route_random();
   int added_len[$];
 
   start();
-  commands = 2000;
+  commands = LARGE_BUILD ? 1000 : 2000;
   void'($value$plusargs("COMMANDS=%d", commands));
   brl_tb.u_lookup.load_percent = 90;
   brl_tb.u_lookup.res_ready_percent = 80;

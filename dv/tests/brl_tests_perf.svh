@@ -1,0 +1,784 @@
+// Long tests of update cost, capacity and allocator fragmentation
+
+typedef struct {
+  bit [11:0]  vrf;
+  bit         fam;
+  int         len;
+  bit [127:0] pfx;
+  bit [19:0]  nh;
+} table_route_t;
+
+typedef struct packed {
+  bit [15:0] tag;
+  bit        route_hit;
+  bit [19:0] nh;
+  bit [7:0]  len;
+  bit        acl_hit;
+  bit [15:0] rule;
+  bit [3:0]  action;
+} seen_result_t;
+
+bit [11:0] table_vrfs[8];
+bit [127:0] v4_blocks[8][32];
+bit [127:0] v6_blocks[8][32];
+bit route_used[route_key_t];
+table_route_t table_routes[$];
+bit acl_used[acl_id_t];
+
+bit thin_on;
+int thin_period;
+bit capture_on;
+seen_result_t captured[$];
+acl_key_t probe_keys[$];
+seen_result_t probe_expected[$];
+
+// Table generators
+function automatic void table_setup();
+  table_vrfs = '{0, 1, 2, 7, 100, 200, NUM_VRF / 2 + 3, NUM_VRF - 1};
+  foreach (v4_blocks[v, b]) begin
+    v4_blocks[v][b] = {96'b0, 8'($urandom_range(223, 1)), 4'($urandom()), 20'b0};
+    v6_blocks[v][b] = {3'b001, 29'($urandom()), 96'b0};
+  end
+endfunction
+
+function automatic int mixed_len(bit fam);
+  int pick;
+  pick = $urandom_range(99);
+  if (!fam) begin
+    if (pick < 55) return 24;
+    if (pick < 90) return $urandom_range(23, 16);
+    return $urandom_range(32, 25);
+  end
+  if (pick < 55) return 48;
+  return $urandom_range(64, 32);
+endfunction
+
+function automatic bit [127:0] prefix_bits(bit fam, bit [127:0] addr, int len);
+  return fam ? (addr & addr_mask(len)) : (addr & (addr_mask(len) >> 96));
+endfunction
+
+// IPv4 prefixes fall in 32 /12 blocks per VRF and IPv6 prefixes in 32 /32 blocks, so that
+// upper nodes are shared the way they are in real tables.
+function automatic table_route_t fresh_route(bit fam);
+  table_route_t route;
+  route_key_t key;
+  int v;
+  do begin
+    v = $urandom_range(7);
+    route.vrf = table_vrfs[v];
+    route.fam = fam;
+    route.len = mixed_len(fam);
+    if (fam) route.pfx = v6_blocks[v][$urandom_range(31)] | {32'b0, $urandom(), 64'b0};
+    else route.pfx = v4_blocks[v][$urandom_range(31)] | {108'b0, 20'($urandom())};
+    route.pfx = prefix_bits(fam, route.pfx, route.len);
+    key = route_key(route.vrf, fam, route.len, route.pfx);
+  end while (route_used.exists(
+      key
+  ));
+  route_used[key] = 1'b1;
+  route.nh = 20'($urandom());
+  return route;
+endfunction
+
+function automatic bit tuple_is_v6(int tuple);
+  return (tuple % 8 == 3) || (tuple % 8 == 5) || (tuple % 8 == 7);
+endfunction
+
+function automatic acl_mask_t tuple_mask_for(int tuple);
+  acl_mask_t mask;
+  case (tuple % 8)
+    0: mask = make_mask(1, 32, 32, 16, 16, 1, 0);
+    1: mask = make_mask(0, 24, 24, 0, 16, 1, 0);
+    2: mask = make_mask(1, 16, 32, 0, 16, 0, 0);
+    3: mask = make_mask(0, 64, 64, 0, 16, 1, 0);
+    4: mask = make_mask(1, 0, 24, 0, 16, 1, 1);
+    5: mask = make_mask(0, 128, 128, 16, 16, 1, 0);
+    6: mask = make_mask(1, 32, 0, 16, 0, 1, 0);
+    default: mask = make_mask(0, 48, 48, 8, 8, 0, 1);
+  endcase
+  if (tuple >= 8) begin
+    mask.vrf_exact = !mask.vrf_exact;
+    if (mask.src_len > 4) mask.src_len -= 4;
+    if (mask.dst_len > 4) mask.dst_len -= 4;
+  end
+  return mask;
+endfunction
+
+function automatic acl_key_t fresh_rule_key(int tuple);
+  acl_key_t key;
+  acl_id_t id;
+  bit fam;
+  fam = tuple_is_v6(tuple);
+  do begin
+    key = make_key(
+        table_vrfs[$urandom_range(
+            7
+        )],
+        fam,
+        fam ? random_addr() : {96'b0, $urandom()},
+        fam ? random_addr() : {96'b0, $urandom()},
+        16'($urandom()),
+        16'($urandom()),
+        ($urandom_range(
+            1
+        ) == 0) ? 8'd6 : 8'd17,
+        6'($urandom())
+    );
+    id.tuple = 4'(tuple);
+    id.masked_key = acl_masked(key, tuple_mask_for(tuple));
+  end while (acl_used.exists(
+      id
+  ));
+  acl_used[id] = 1'b1;
+  return key;
+endfunction
+
+// Table commands
+task automatic table_add(input table_route_t route);
+  route_add(.vrf(route.vrf), .pfx(route.pfx), .len(route.len), .nh(route.nh), .fam(route.fam));
+endtask
+
+task automatic table_delete_random();
+  int index;
+  table_route_t route;
+  index = $urandom_range(table_routes.size() - 1);
+  route = table_routes[index];
+  table_routes[index] = table_routes[table_routes.size()-1];
+  void'(table_routes.pop_back());
+  route_used.delete(route_key(route.vrf, route.fam, route.len, route.pfx));
+  route_del(.vrf(route.vrf), .pfx(route.pfx), .len(route.len), .fam(route.fam));
+endtask
+
+task automatic progress(input string what, input int done);
+  if (done % 8192 == 0)
+    $display(
+        "%s: %0d issued, %0d completed, clock %0d, %0d table full",
+        what,
+        done,
+        brl_tb.u_sb.completed_seq,
+        brl_tb.u_sb.cycle,
+        brl_tb.u_sb.full_count
+    );
+endtask
+
+// Sampled model check
+// Every result still has its tag, order and latency checked by the scoreboard. Only the
+// model comparison is thinned, by dropping the newest pending check before it is compared.
+task automatic thin_checks();
+  int seen;
+  seen = brl_tb.u_sb.results_seen;
+  forever begin
+    @(negedge brl_tb.clk);
+    if (thin_on && thin_period > 1 && brl_tb.u_sb.results_seen != seen &&
+        brl_tb.u_sb.checks.size() != 0 && $urandom_range(
+            thin_period - 1
+        ) != 0)
+      void'(brl_tb.u_sb.checks.pop_back());
+    seen = brl_tb.u_sb.results_seen;
+  end
+endtask
+
+task automatic capture_results();
+  forever begin
+    @(posedge brl_tb.clk);
+    if (capture_on && brl_tb.res_valid && brl_tb.res_ready) begin
+      seen_result_t result;
+      result.tag = brl_tb.res_tag;
+      result.route_hit = brl_tb.res_route_hit;
+      result.nh = brl_tb.res_nh;
+      result.len = brl_tb.res_len;
+      result.acl_hit = brl_tb.res_acl_hit;
+      result.rule = brl_tb.res_rule;
+      result.action = brl_tb.res_action;
+      captured.push_back(result);
+    end
+  end
+endtask
+
+task automatic start_long(input int default_period);
+  start();
+  thin_period = default_period;
+  void'($value$plusargs("SAMPLE=%d", thin_period));
+  thin_on = 1'b1;
+  capture_on = 1'b0;
+  brl_tb.u_cmd.gap_max = 0;
+  brl_tb.u_cmd.cpl_ready_percent = 100;
+  brl_tb.u_lookup.load_percent = 90;
+  brl_tb.u_lookup.res_ready_percent = 100;
+  table_setup();
+  fork
+    thin_checks();
+    capture_results();
+  join_none
+  $display("model check: 1 in %0d results while updates stream, every result in probe passes",
+           thin_period);
+endtask
+
+task automatic stream_on();
+  stream_stop = 1'b0;
+  fork
+    lookup_stream();
+  join_none
+endtask
+
+task automatic stream_off();
+  stream_stop = 1'b1;
+  drain();
+endtask
+
+// Probe pass over probe_keys
+// The route or ACL fields of every result are compared with probe_expected, in order.
+task automatic run_probes(input string what, input bit check_route, input bit check_acl);
+  int wrong;
+  int idle;
+  int load;
+  drain();
+  load = brl_tb.u_lookup.load_percent;
+  thin_on = 1'b0;
+  captured.delete();
+  capture_on = 1'b1;
+  brl_tb.u_lookup.load_percent = 100;
+  foreach (probe_keys[i]) lookup_key(probe_keys[i], i & 16'hFFFF);
+  idle = 0;
+  while (captured.size() < probe_keys.size() && idle < 2000) begin
+    @(posedge brl_tb.clk);
+    idle++;
+  end
+  capture_on = 1'b0;
+  brl_tb.u_lookup.load_percent = load;
+  drain();
+  thin_on = 1'b1;
+
+  wrong   = 0;
+  if (captured.size() != probe_keys.size())
+    fail($sformatf("%s: %0d results for %0d lookups", what, captured.size(), probe_keys.size()));
+  foreach (captured[i]) begin
+    bit bad;
+    seen_result_t seen;
+    seen_result_t expected;
+    if (i >= probe_expected.size()) break;
+    seen = captured[i];
+    expected = probe_expected[i];
+    bad = (seen.tag != 16'(i));
+    if (check_route)
+      bad |= {seen.route_hit, seen.nh, seen.len} != {expected.route_hit, expected.nh, expected.len};
+    if (check_acl)
+      bad |= {seen.acl_hit, seen.rule, seen.action} !=
+          {expected.acl_hit, expected.rule, expected.action};
+    if (bad) begin
+      wrong++;
+      if (wrong <= 8)
+        fail($sformatf(
+             "%s %0d: vrf %0d fam %0d dst %032h gave tag 0x%04h route %0d/0x%05h/%0d acl %0d/0x%04h/%0d, expected route %0d/0x%05h/%0d acl %0d/0x%04h/%0d",
+             what,
+             i,
+             probe_keys[i].vrf,
+             probe_keys[i].fam,
+             probe_keys[i].dst,
+             seen.tag,
+             seen.route_hit,
+             seen.nh,
+             seen.len,
+             seen.acl_hit,
+             seen.rule,
+             seen.action,
+             expected.route_hit,
+             expected.nh,
+             expected.len,
+             expected.acl_hit,
+             expected.rule,
+             expected.action
+             ));
+    end
+  end
+  if (wrong > 8) fail($sformatf("%s: %0d wrong results in all", what, wrong));
+  $display("%s: %0d lookups, %0d wrong", what, probe_keys.size(), wrong);
+endtask
+
+function automatic seen_result_t route_expectation(bit [11:0] vrf, bit fam, bit [127:0] dst);
+  seen_result_t  expected;
+  route_answer_t answer;
+  answer = route_answer(vrf, fam, dst, brl_tb.u_sb.completed_seq);
+  expected = '0;
+  expected.route_hit = answer.route_hit;
+  expected.nh = answer.nh;
+  expected.len = answer.len;
+  return expected;
+endfunction
+
+function automatic seen_result_t acl_expectation(acl_key_t key);
+  seen_result_t expected;
+  acl_answer_t  answer;
+  answer = acl_answer(acl_active_set, key, brl_tb.u_sb.default_action);
+  expected = '0;
+  expected.acl_hit = answer.acl_hit;
+  expected.rule = answer.rule;
+  expected.action = answer.action;
+  return expected;
+endfunction
+
+function automatic acl_key_t route_probe_key(table_route_t route);
+  acl_key_t key;
+  key = '0;
+  key.vrf = route.vrf;
+  key.fam = route.fam;
+  key.dst = inside_prefix(route.fam, route.pfx, route.len);
+  return key;
+endfunction
+
+// Every route of table_routes against the model
+function automatic void probe_table_routes();
+  probe_keys.delete();
+  probe_expected.delete();
+  foreach (table_routes[i]) begin
+    acl_key_t key;
+    key = route_probe_key(table_routes[i]);
+    probe_keys.push_back(key);
+    probe_expected.push_back(route_expectation(key.vrf, key.fam, key.dst));
+  end
+endfunction
+
+task automatic print_free_words(input string what);
+  string line;
+  bit [31:0] data;
+  line = "";
+  for (int bank = 0; bank < 17; bank++) begin
+    reg_read(REG_FREE_WORDS + 12'(4 * bank), data);
+    line = {line, $sformatf(" %0d", data)};
+  end
+  $display("%s: free words L0..L15 and result slots:%s", what, line);
+endtask
+
+task automatic check_route_counts();
+  reg_expect(REG_ROUTES_V4, route_count_v4, "ROUTES_V4");
+  reg_expect(REG_ROUTES_V6, route_count_v6, "ROUTES_V6");
+  reg_expect(REG_HOST_ROUTES, host_count, "HOST_ROUTES");
+endtask
+
+// Route command cost on a loaded table
+task automatic test_perf_route_mix();
+  int prefixes;
+  int stream_count;
+  int single_count;
+  int v6_count;
+  longint load_start;
+  longint load_clocks;
+  longint stream_start;
+  longint clocks;
+  int count;
+  real interval;
+  real latency;
+
+  prefixes = 100_000;
+  stream_count = 1000;
+  single_count = 200;
+  void'($value$plusargs("PREFIXES=%d", prefixes));
+  void'($value$plusargs("STREAM_CMDS=%d", stream_count));
+  void'($value$plusargs("SINGLE_CMDS=%d", single_count));
+  start_long(64);
+  stream_on();
+
+  // Load at full command rate
+  v6_count   = 0;
+  load_start = brl_tb.u_sb.cycle;
+  for (int i = 1; i <= prefixes; i++) begin
+    table_route_t route;
+    route = fresh_route($urandom_range(4) == 0);
+    v6_count += route.fam;
+    table_add(route);
+    table_routes.push_back(route);
+    progress("perf_route_mix load", i);
+  end
+  wait_commands();
+  load_clocks = brl_tb.u_sb.cycle - load_start;
+  $display(
+      "perf_route_mix: loaded %0d prefixes (%0d IPv4, %0d IPv6) in %0d clocks, %.1f clocks each",
+      prefixes, prefixes - v6_count, v6_count, load_clocks, real'(load_clocks) / prefixes);
+  if (brl_tb.u_sb.full_count != 0) fail("table full while loading the 100K-prefix table");
+  check_route_counts();
+  print_free_words("perf_route_mix after load");
+
+  // Every route once
+  stream_off();
+  probe_table_routes();
+  run_probes("perf_route_mix probes", 1'b1, 1'b0);
+  stream_on();
+
+  // Back-to-back adds and deletes
+  stream_start = brl_tb.u_sb.cycle;
+  for (int i = 0; i < stream_count; i++) begin
+    if ($urandom_range(1) == 0) begin
+      table_route_t route;
+      route = fresh_route($urandom_range(4) == 0);
+      table_add(route);
+      table_routes.push_back(route);
+    end else begin
+      table_delete_random();
+    end
+  end
+  wait_commands();
+  interval = real'(brl_tb.u_sb.cycle - stream_start) / stream_count;
+
+  // One command at a time
+  clocks = brl_tb.u_sb.route_cmd_clocks;
+  count = brl_tb.u_sb.route_cmd_count;
+  for (int i = 0; i < single_count; i++) begin
+    if ($urandom_range(1) == 0) begin
+      table_route_t route;
+      route = fresh_route($urandom_range(4) == 0);
+      table_add(route);
+      table_routes.push_back(route);
+    end else begin
+      table_delete_random();
+    end
+    wait_commands();
+  end
+  latency = real'(brl_tb.u_sb.route_cmd_clocks - clocks) / (brl_tb.u_sb.route_cmd_count - count);
+  stream_off();
+
+  $display("perf_route_mix: %0d back-to-back commands, mean completion interval %.1f clocks",
+           stream_count, interval);
+  $display("perf_route_mix: %0d single commands, mean latency %.1f clocks", single_count, latency);
+  $display("perf_route_mix: %0d results, %0d compared with the model", brl_tb.u_sb.results_seen,
+           brl_tb.u_sb.results_checked);
+  check_route_counts();
+  if (interval > 400.0)
+    fail($sformatf("mean completion interval %.1f clocks, target 400", interval));
+  if (latency > 400.0)
+    fail($sformatf("mean route command latency %.1f clocks, target 400", latency));
+endtask
+
+// ACL insert latency between 45% and 50% table load
+task automatic test_perf_acl_load();
+  int slots;
+  int fill;
+  int rule_index;
+  longint fill_start;
+  longint clocks;
+  int count;
+  real interval;
+  real latency;
+
+  start_long(64);
+  slots = 2 * RATED_RULES_PER_TUPLE;
+  fill  = (slots * 45 + 99) / 100;
+  stream_on();
+
+  // Round-robin fill to 45%, streamed
+  rule_index = 1;
+  fill_start = brl_tb.u_sb.cycle;
+  for (int i = 0; i < fill; i++) begin
+    for (int t = 0; t < NUM_TUPLES; t++) begin
+      acl_stage(.tuple(t), .key(fresh_rule_key(t)), .mask(tuple_mask_for(t)),
+                .prio(16'($urandom())), .rule(16'(rule_index)), .action(4'($urandom())));
+      rule_index++;
+      if (acl_probes.size() > 512) void'(acl_probes.pop_front());
+    end
+    if (i % 64 == 63) acl_commit();
+    progress("perf_acl_load fill", rule_index - 1);
+  end
+  acl_commit();
+  wait_commands();
+  $display("perf_acl_load: %0d rules (%0d per tuple) streamed in %0d clocks, %.1f clocks each",
+           rule_index - 1, fill, brl_tb.u_sb.cycle - fill_start,
+           real'(brl_tb.u_sb.cycle - fill_start) / (rule_index - 1));
+
+  // Inserts up to 50%, one at a time
+  clocks = brl_tb.u_sb.acl_add_clocks;
+  count  = brl_tb.u_sb.acl_add_count;
+  for (int i = fill; i < RATED_RULES_PER_TUPLE; i++) begin
+    for (int t = 0; t < NUM_TUPLES; t++) begin
+      acl_stage(.tuple(t), .key(fresh_rule_key(t)), .mask(tuple_mask_for(t)),
+                .prio(16'($urandom())), .rule(16'(rule_index)), .action(4'($urandom())));
+      rule_index++;
+      if (acl_probes.size() > 512) void'(acl_probes.pop_front());
+      wait_commands();
+    end
+  end
+  count   = brl_tb.u_sb.acl_add_count - count;
+  latency = real'(brl_tb.u_sb.acl_add_clocks - clocks) / count;
+  acl_commit();
+  wait_commands();
+  stream_off();
+  $display("perf_acl_load: %0d inserts from %0d%% to 50%% load, mean latency %.1f clocks", count,
+           fill * 100 / slots, latency);
+  if (brl_tb.u_sb.full_count != 0) fail("table full at or below 50% load");
+  check_acl_counts();
+  if (latency > 200.0) fail($sformatf("mean ACL insert latency %.1f clocks, target 200", latency));
+endtask
+
+// IPv6 host routes at rated capacity
+task automatic test_cap_host();
+  int target;
+  int v;
+  longint load_start;
+
+  target = RATED_HOST_ROUTES;
+  void'($value$plusargs("HOSTS=%d", target));
+  start_long(64);
+  stream_on();
+
+  load_start = brl_tb.u_sb.cycle;
+  for (int i = 1; i <= target; i++) begin
+    table_route_t route;
+    route_key_t   key;
+    do begin
+      v = $urandom_range(7);
+      route.vrf = table_vrfs[v];
+      route.fam = V6;
+      route.len = 128;
+      route.pfx = random_addr();
+      key = route_key(route.vrf, V6, 128, route.pfx);
+    end while (route_used.exists(
+        key
+    ));
+    route_used[key] = 1'b1;
+    route.nh = 20'(i);
+    table_add(route);
+    table_routes.push_back(route);
+    progress("cap_host load", i);
+  end
+  wait_commands();
+  $display("cap_host: %0d host routes added in %0d clocks, %0d table full", target,
+           brl_tb.u_sb.cycle - load_start, brl_tb.u_sb.full_count);
+  stream_off();
+  check_route_counts();
+
+  // Every host route by exact lookup, against the list added
+  probe_keys.delete();
+  probe_expected.delete();
+  foreach (table_routes[i]) begin
+    acl_key_t key;
+    seen_result_t expected;
+    key = '0;
+    key.vrf = table_routes[i].vrf;
+    key.fam = V6;
+    key.dst = table_routes[i].pfx;
+    expected = '0;
+    expected.route_hit = 1'b1;
+    expected.nh = table_routes[i].nh;
+    expected.len = 8'd128;
+    probe_keys.push_back(key);
+    probe_expected.push_back(expected);
+  end
+  run_probes("cap_host probes", 1'b1, 1'b0);
+endtask
+
+// ACL rules at rated capacity over every tuple
+task automatic test_cap_acl();
+  int rule_index;
+  int own;
+  acl_key_t keys[$];
+  bit [15:0] rules[$];
+
+  start_long(64);
+  stream_on();
+
+  rule_index = 1;
+  for (int i = 0; i < RATED_RULES_PER_TUPLE; i++) begin
+    for (int t = 0; t < NUM_TUPLES; t++) begin
+      acl_key_t key;
+      key = fresh_rule_key(t);
+      acl_stage(.tuple(t), .key(key), .mask(tuple_mask_for(t)), .prio(16'($urandom())),
+                .rule(16'(rule_index)), .action(4'($urandom())));
+      keys.push_back(key);
+      rules.push_back(16'(rule_index));
+      rule_index++;
+      if (acl_probes.size() > 512) void'(acl_probes.pop_front());
+    end
+    if (i % 64 == 63) acl_commit();
+    progress("cap_acl load", rule_index - 1);
+  end
+  acl_commit();
+  wait_commands();
+  stream_off();
+  $display("cap_acl: %0d rules staged and committed, %0d table full", rule_index - 1,
+           brl_tb.u_sb.full_count);
+  check_acl_counts();
+
+  // Every rule by a lookup of its own key
+  probe_keys.delete();
+  probe_expected.delete();
+  foreach (keys[i]) begin
+    probe_keys.push_back(keys[i]);
+    probe_expected.push_back(acl_expectation(keys[i]));
+  end
+  run_probes("cap_acl probes", 1'b0, 1'b1);
+  own = 0;
+  foreach (captured[i]) if (captured[i].acl_hit && captured[i].rule == rules[i]) own++;
+  $display("cap_acl: %0d of %0d lookups returned their own rule, the rest a higher one", own,
+           keys.size());
+  foreach (captured[i]) begin
+    if (!captured[i].acl_hit) begin
+      fail($sformatf("cap_acl: rule 0x%04h missed by its own key", rules[i]));
+      break;
+    end
+  end
+endtask
+
+// IPv6 /48s alone in their nodes, then IPv4 toward the rated 256K
+task automatic test_cap_v6_48();
+  int v6_target;
+  int v4_target;
+  int v4_added;
+  longint phase_start;
+  table_route_t v6_routes[$];
+
+  v6_target = 65536;
+  v4_target = 262144;
+  void'($value$plusargs("V6_PREFIXES=%d", v6_target));
+  void'($value$plusargs("V4_PREFIXES=%d", v4_target));
+  start_long(64);
+  brl_tb.u_sb.full_allowed = 1'b1;
+  stream_on();
+
+  // 16 /32s of 4,096 distinct /44s each, over four VRFs
+  phase_start = brl_tb.u_sb.cycle;
+  for (int i = 0; i < v6_target && brl_tb.u_sb.full_count == 0; i++) begin
+    table_route_t route;
+    route.vrf = table_vrfs[(i>>14)&3];
+    route.fam = V6;
+    route.len = 48;
+    route.pfx = {16'h2001, 16'(16'h1000 + ((i >> 12) & 3)), 12'(i), 4'($urandom()), 80'b0};
+    route.nh = 20'(i);
+    route_used[route_key(route.vrf, V6, 48, route.pfx)] = 1'b1;
+    table_add(route);
+    v6_routes.push_back(route);
+    progress("cap_v6_48 /48 load", i + 1);
+  end
+  wait_commands();
+  $display("cap_v6_48: %0d IPv6 /48s in %0d clocks, %0d table full", route_count_v6,
+           brl_tb.u_sb.cycle - phase_start, brl_tb.u_sb.full_count);
+  if (route_count_v6 < v6_target)
+    fail($sformatf("table full after %0d of %0d IPv6 /48s", route_count_v6, v6_target));
+  print_free_words("cap_v6_48 after /48s");
+
+  // IPv4 with the realistic mix until the target or the first table full
+  phase_start = brl_tb.u_sb.cycle;
+  v4_added = 0;
+  while (v4_added < v4_target && brl_tb.u_sb.full_count == 0) begin
+    table_route_t route;
+    route = fresh_route(V4);
+    table_add(route);
+    table_routes.push_back(route);
+    v4_added++;
+    progress("cap_v6_48 IPv4 load", v4_added);
+  end
+  wait_commands();
+  $display("cap_v6_48: %0d IPv4 prefixes of %0d tried (target %0d, rated 262144) in %0d clocks",
+           route_count_v4, v4_added, v4_target, brl_tb.u_sb.cycle - phase_start);
+  if (brl_tb.u_sb.full_count != 0)
+    fail($sformatf(
+         "table full after %0d IPv4 prefixes next to %0d IPv6 /48s", route_count_v4, route_count_v6
+         ));
+  print_free_words("cap_v6_48 after IPv4");
+  stream_off();
+  check_route_counts();
+
+  // Every /48 against its own next hop, every IPv4 prefix against the model
+  probe_keys.delete();
+  probe_expected.delete();
+  foreach (v6_routes[i]) begin
+    seen_result_t expected;
+    expected = '0;
+    expected.route_hit = 1'b1;
+    expected.nh = v6_routes[i].nh;
+    expected.len = 8'd48;
+    probe_keys.push_back(route_probe_key(v6_routes[i]));
+    probe_expected.push_back(expected);
+  end
+  run_probes("cap_v6_48 /48 probes", 1'b1, 1'b0);
+  probe_table_routes();
+  run_probes("cap_v6_48 IPv4 probes", 1'b1, 1'b0);
+endtask
+
+// One /24 added and deleted next to a sibling in the same level-5 node
+task automatic test_route_flap();
+  int flaps;
+  longint flap_start;
+
+  flaps = 20000;
+  void'($value$plusargs("FLAPS=%d", flaps));
+  start_long(1);
+  route_add(.vrf(1), .pfx(v4(10, 1, 0, 0)), .len(24), .nh(20'h01000));
+  wait_commands();
+  print_free_words("route_flap before");
+  stream_on();
+
+  flap_start = brl_tb.u_sb.cycle;
+  for (int i = 1; i <= flaps; i++) begin
+    route_add(.vrf(1), .pfx(v4(10, 1, 1, 0)), .len(24), .nh(20'(i)));
+    route_del(.vrf(1), .pfx(v4(10, 1, 1, 0)), .len(24));
+    progress("route_flap", 2 * i);
+    if (i == 1000) begin
+      wait_commands();
+      repeat (200) @(posedge brl_tb.clk);
+      print_free_words("route_flap after 1000 flaps");
+    end
+  end
+  wait_commands();
+  $display("route_flap: %0d add and delete pairs in %0d clocks, %.1f clocks per command", flaps,
+           brl_tb.u_sb.cycle - flap_start, real'(brl_tb.u_sb.cycle - flap_start) / (2 * flaps));
+  stream_off();
+  repeat (200) @(posedge brl_tb.clk);
+  print_free_words("route_flap after");
+  if (brl_tb.u_sb.full_count != 0)
+    fail($sformatf("%0d table full answers to the sibling add", brl_tb.u_sb.full_count));
+  expect_route(1, V4, v4(10, 1, 0, 9), 1, 20'h01000, 24);
+  expect_route(1, V4, v4(10, 1, 1, 9), 0, 0, 0);
+  check_route_counts();
+endtask
+
+// Sixteen /24s in each of 1,024 level-5 nodes, added in rotation
+task automatic test_rotated_fill();
+  int nodes;
+  int seq_of[$];
+  int first_full;
+  int ok_before;
+  longint fill_start;
+
+  nodes = 1024;
+  void'($value$plusargs("NODES=%d", nodes));
+  start_long(1);
+  brl_tb.u_sb.full_allowed = 1'b1;
+  stream_on();
+
+  fill_start = brl_tb.u_sb.cycle;
+  for (int k = 0; k < 16; k++) begin
+    for (int n = 0; n < nodes; n++) begin
+      table_route_t route;
+      route.vrf = 3;
+      route.fam = V4;
+      route.len = 24;
+      route.pfx = v4(10, 8'(n >> 4), 8'(((n & 15) << 4) | k), 0);
+      route.nh  = 20'((n << 4) | k);
+      table_add(route);
+      table_routes.push_back(route);
+      seq_of.push_back(last_seq());
+      progress("rotated_fill", k * nodes + n + 1);
+    end
+  end
+  wait_commands();
+
+  first_full = -1;
+  ok_before  = 0;
+  foreach (seq_of[i]) begin
+    bit [3:0] status;
+    status = brl_tb.u_sb.status_of_seq[seq_of[i]];
+    if (status == ST_FULL && first_full < 0) first_full = i;
+    if (status == ST_OK && first_full < 0) ok_before++;
+  end
+  $display("rotated_fill: %0d adds in %0d clocks, %0d table full, %0d routes in the table",
+           seq_of.size(), brl_tb.u_sb.cycle - fill_start, brl_tb.u_sb.full_count, route_count_v4);
+  if (first_full >= 0) begin
+    $display(
+        "rotated_fill: first table full at add %0d (/24 number %0d of node %0d), %0d routes held",
+        first_full + 1, first_full / nodes, first_full % nodes, ok_before);
+    fail($sformatf("table full at %0d routes, below %0d", ok_before, 16 * nodes));
+  end
+  stream_off();
+  print_free_words("rotated_fill after");
+  check_route_counts();
+  probe_table_routes();
+  run_probes("rotated_fill probes", 1'b1, 1'b0);
+endtask
