@@ -1,7 +1,8 @@
 // Barite-LPM shared types, widths and build parameters
 package brl_pkg;
 
-  // Build selection
+  // Build selection. The depth tables keep one row per eight levels.
+  // verilog_format: off
 `ifdef BRL_BUILD_LARGE
   localparam int NUM_VRF = 4096;
   localparam int NUM_TUPLES = 16;
@@ -25,6 +26,7 @@ package brl_pkg;
   };
   localparam bit BUILD_LARGE = 1'b0;
 `endif
+  // verilog_format: on
 
   // Field widths
   localparam int NUM_LEVELS = 16;
@@ -366,7 +368,10 @@ package brl_pkg;
 
   localparam acl_hash_matrix_t ACL_HASH_MATRIX[2] = '{acl_hash_matrix(1'b0), acl_hash_matrix(1'b1)};
   localparam logic [15:0] ACL_HASH_BASE[2] = '{acl_crc('0, 1'b0), acl_crc('0, 1'b1)};
-  localparam host_hash_matrix_t HOST_HASH_MATRIX[2] = '{host_hash_matrix(1'b0), host_hash_matrix(1'b1)};
+  localparam host_hash_matrix_t HOST_HASH_MATRIX[2] = '{
+      host_hash_matrix(1'b0),
+      host_hash_matrix(1'b1)
+  };
   localparam logic [15:0] HOST_HASH_BASE[2] = '{host_crc('0, 1'b0), host_crc('0, 1'b1)};
 
   function automatic logic [ACL_AW-1:0] acl_hash(input acl_key_t key, input logic way);
