@@ -38,9 +38,17 @@ test:
 	@BUILD=$(BUILD) SEED=$(SEED) JOBS=$(JOBS) SIM_FLAGS="$(SIM_FLAGS)" \
 	  UNIT_TESTS="$(UNIT_TESTS)" TOP_TESTS="$(TOP_TESTS)" dv/scripts/run_tests.sh
 
+# Long tests outside CI: figures on the large build, allocator wear on the small
+PERF_SMALL ?= route_flap rotated_fill
+PERF_LARGE ?= perf_route perf_acl cap_host cap_acl cap_v6_48
+
 perf:
-	@BUILD=large SEED=$(SEED) JOBS=$(JOBS) SIM_FLAGS="$(SIM_FLAGS)" \
-	  UNIT_TESTS="" TOP_TESTS="perf_route perf_acl" dv/scripts/run_tests.sh
+	@BUILD=small SEED=$(SEED) JOBS=$(JOBS) SIM_FLAGS="$(SIM_FLAGS)" UNIT_TESTS="" \
+	  TOP_TESTS="$(PERF_SMALL)" EXTRA_PLUSARGS="+WATCHDOG=100000000" RUN_TIMEOUT=14400 \
+	  dv/scripts/run_tests.sh; \
+	BUILD=large SEED=$(SEED) JOBS=$(JOBS) SIM_FLAGS="$(SIM_FLAGS)" UNIT_TESTS="" \
+	  TOP_TESTS="$(PERF_LARGE)" EXTRA_PLUSARGS="+WATCHDOG=1000000000" RUN_TIMEOUT=14400 \
+	  dv/scripts/run_tests.sh
 
 elab:
 	@for b in $(BUILDS); do \

@@ -34,8 +34,9 @@ make targets.
      - high
      - Result pointers address slots, arrays start in any lane, and the four
        lanes are separate RAMs with their own write enables.
-     - ``unit_pipe`` (lookups across lanes), ``route_random``; the large-build
-       capacity fill is listed under known issues until it has run
+     - ``unit_pipe`` (lookups across lanes with partial lane writes during
+       traffic), ``route_random``; ``cap_v6_48`` on the large build
+       (``make perf``)
    * - 3
      - Two-way cuckoo tables with two-entry buckets stop near 90% load and
        four-entry buckets near 98%, so 16K rules in 16 x 1,024 slots and 64K
@@ -43,8 +44,8 @@ make targets.
      - high
      - Tuples and host ways have twice the rated slots, so the rated capacity
        is 50% load.
-     - ``acl_fill`` at rated capacity; the large-build fills are listed under
-       known issues until they have run
+     - ``acl_fill``; ``cap_acl`` and ``cap_host`` on the large build
+       (``make perf``)
    * - 4
      - A delete that shrinks an array needs a new block. With the last free
        block just taken and in quarantine, or with free space fragmented, the
@@ -54,8 +55,8 @@ make targets.
        out-of-memory, and every bank keeps a delete reserve of one block per
        size that only deletes use and that the delete's own freed array
        refills. Deletes never fail for memory.
-     - ``unit_lpm_upd`` (fill to out-of-memory, then delete everything;
-       back-to-back deletes of one reserve size)
+     - ``unit_lpm_upd`` and ``unit_alloc`` (fill to out-of-memory, then
+       delete everything; back-to-back deletes of one reserve size)
    * - 5
      - Cleanup after a commit visited only buckets, so a rule placed in the
        stash stayed live in one version, vanished at the next commit and was
@@ -73,14 +74,16 @@ make targets.
      - high
      - The arbiter's grant of a write is its performed strobe. Quarantine and
        the completion start from the clock the commit is performed.
-     - ``route_grow_race`` and ``route_random`` at full lookup load, the
-       bound checker of the route engine
+     - ``latency_throughput`` (route commands delayed by the slot guarantee
+       at full lookup load), ``route_grow_race``, the bound checker of the
+       route engine (no free before the commit is performed)
    * - 7
      - The small build comes to about 60K cells, above what the flow routes
        comfortably.
      - medium
      - The budget is stated, and result FIFO and delay lines stay small.
-     - ``make synth BUILD=small`` cell count per unit
+     - ``make synth BUILD=small`` cell count per unit, ``make pnr
+       BUILD=small``
    * - 8
      - Free blocks never merge. A route flapping in one node takes a two-slot
        array from bump space and leaves a one-slot block each time, so after
@@ -92,8 +95,7 @@ make targets.
        freed array is split, which keeps a flapping route's arrays whole.
        Merging of adjacent free blocks is not built, so loading in rotated
        order still strands space.
-     - ``route_flap`` (known issue until run); rotated fill listed under
-       known issues
+     - ``route_flap`` and ``rotated_fill`` (``make perf``)
    * - 9
      - An IPv4 lookup normalized to bits [127:96] can equal an IPv6 host
        route's address in the same VRF, and the host ways compared only VRF

@@ -9,7 +9,7 @@ RTL_F=rtl/brl_$BUILD.f
 DEFINES=""
 [ "$BUILD" = large ] && DEFINES="+define+BRL_BUILD_LARGE"
 KNOWN=dv/tests/known_issues.txt
-PLUSARGS="+SEED=$SEED +verilator+seed+$SEED +verilator+rand+reset+2"
+PLUSARGS="+SEED=$SEED +verilator+seed+$SEED +verilator+rand+reset+2 ${EXTRA_PLUSARGS:-}"
 mkdir -p "$OUT/logs"
 
 pass=0
@@ -79,7 +79,7 @@ wait
 run_one() {
   local bin=$1 log=$2
   shift 2
-  timeout 900 "$bin" $PLUSARGS "$@" >"$log" 2>&1
+  timeout "${RUN_TIMEOUT:-900}" "$bin" $PLUSARGS "$@" >"$log" 2>&1
 }
 
 for unit in ${UNIT_TESTS:-}; do

@@ -56,9 +56,14 @@ module brl_acl_probe_chk
 
   default disable iff (!rst_n);
 
-  // Reset
+  // Reset, checked from the second rising edge of a reset, because a reset
+  // that is low when the simulation starts gives the asynchronous reset no edge
+  bit reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) reset_seen <= !rst_n;
+
   no_use_in_reset :
-  assert property (disable iff (1'b0) !rst_n |-> !probe_arb_acl_use && !probe_pipe_result.acl_hit);
+  assert property (disable iff (1'b0) !rst_n && reset_seen |-> !probe_arb_acl_use && !probe_pipe_result.acl_hit);
 
   // Intake
   intake_single_kind :

@@ -187,11 +187,16 @@ module brl_acl_upd_chk
     end
   end
 
-  // Nothing offered in reset
-  // Sampled on the falling edge, so a reset that is already low when the
-  // simulation starts has taken effect at the first rising edge.
+  // Nothing offered in reset. Sampled on the falling edge after a rising edge
+  // in reset, because a reset that is already low when the simulation starts
+  // gives the asynchronous reset no edge, so it takes effect at the first
+  // rising edge.
+  bit reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) reset_seen <= !rst_n;
+
   quiet_in_reset :
-  assert property (@(negedge clk) disable iff (1'b0) !rst_n |-> !aclupd_cmd_ready
+  assert property (@(negedge clk) disable iff (1'b0) !rst_n && reset_seen |-> !aclupd_cmd_ready
       && aclupd_arb_valid == '0 && !aclupd_cmd_done_valid);
 
   // Command handshake

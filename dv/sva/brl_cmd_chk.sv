@@ -169,9 +169,14 @@ module brl_cmd_chk
     end
   end
 
-  // Reset
+  // Reset, checked from the second rising edge of a reset, because a reset
+  // that is low when the simulation starts gives the asynchronous reset no edge
+  bit reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) reset_seen <= !rst_n;
+
   quiet_in_reset :
-  assert property (disable iff (1'b0) !rst_n |-> !cmd_tready && !cpl_tvalid && !axil_awready
+  assert property (disable iff (1'b0) !rst_n && reset_seen |-> !cmd_tready && !cpl_tvalid && !axil_awready
       && !axil_wready && !axil_arready && !axil_bvalid && !axil_rvalid && !cmd_lpmupd_valid
       && !cmd_aclupd_valid);
   ready_after_init :

@@ -32,9 +32,16 @@ module brl_key_chk
 
   default disable iff (!rst_n);
 
-  // Reset
+  // Reset. We check from the second rising edge of a reset, because a reset
+  // that is already low when the simulation starts gives the asynchronous
+  // reset no edge, so the flops only take it at the first rising edge.
+  bit reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) reset_seen <= !rst_n;
+
   idle_in_reset :
-  assert property (disable iff (1'b0) !rst_n |-> !req_ready && !res_valid && !key_lpmupd_walk_ready);
+  assert property (disable iff (1'b0) !rst_n && reset_seen |->
+      !req_ready && !res_valid && !key_lpmupd_walk_ready);
 
   // Input protocol
   req_held :

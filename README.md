@@ -54,4 +54,16 @@ CI runs `.ci/run`, which calls `make lint`, `make test BUILD=small SEED=11`,
 
 ## Measured results
 
+Figures come from the tests named with them. `make test` runs on both builds
+in CI, and every figure below is also a check in its test.
+
+| Figure | Target | Measured | Where |
+|---|---|---|---|
+| Lookup latency | at most 48, identical | 37 clocks for every lookup, both builds | `latency_throughput`, every top-level test (`make test`) |
+| Throughput, no updates | 1 result per clock | 3,999 results in 3,999 clocks | `latency_throughput` (`make test BUILD=small`) |
+| Throughput, both engines saturated | at least 31 per 32 clocks | worst 32-clock window 31, 7,964 results in 8,219 clocks | `latency_throughput` (`make test BUILD=small`) |
+| ACL insert at 50% load, 90% lookups | at most 200 clocks | 28.8 clocks mean (small build) | `unit_acl_upd` (`make test BUILD=small`) |
+| Route command, 100K prefixes, 90% lookups | at most 400 clocks | not yet measured, see known issues | `perf_route` (`make perf`) |
+
 ## Known issues
+
