@@ -40,8 +40,8 @@ test:
 	  UNIT_TESTS="$(UNIT_TESTS)" TOP_TESTS="$(TOP_TESTS)" dv/scripts/run_tests.sh
 
 # Long tests outside CI: figures on the large build, allocator wear on the small
-PERF_SMALL ?= route_flap rotated_fill
-PERF_LARGE ?= perf_route perf_acl cap_host cap_acl cap_v6_48
+PERF_SMALL ?= route_flap rotated_fill perf_acl_load
+PERF_LARGE ?= perf_route_mix perf_acl_load cap_host cap_acl cap_v6_48
 
 perf:
 	@BUILD=small SEED=$(SEED) JOBS=$(JOBS) SIM_FLAGS="$(SIM_FLAGS)" UNIT_TESTS="" \

@@ -41,5 +41,10 @@ awk '
 
 echo
 sed -n '/^worst slack/p' "$paths"
+# Per path group. Before placement the reset net is unbuffered, so the
+# asynchronous group only means something after the clock tree is built.
+awk '/^max_delay\/setup group/ { group = $3; skip = 4; next }
+  group != "" && skip > 0 { skip--; next }
+  group != "" { print "worst setup slack, group " group ": " $(NF - 1) " " $NF; group = "" }' "$paths"
 awk '/^Endpoint +Delay/ { show = 1 } show && /^$/ { exit } show { print }' "$paths"
 awk '/^Startpoint/ { show = 1 } show && /^(Startpoint|Endpoint|Path Group)/ { print } /slack/ && show { print; exit }' "$paths"

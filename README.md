@@ -54,16 +54,60 @@ CI runs `.ci/run`, which calls `make lint`, `make test BUILD=small SEED=11`,
 
 ## Measured results
 
-Figures come from the tests named with them. `make test` runs on both builds
-in CI, and every figure below is also a check in its test.
+Every figure below is also a check in the test that measured it. The top-level
+tests run in CI on both builds at seed 11.
 
-| Figure | Target | Measured | Where |
+| Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Lookup latency | at most 48, identical | 37 clocks for every lookup, both builds | `latency_throughput`, every top-level test (`make test`) |
-| Throughput, no updates | 1 result per clock | 3,999 results in 3,999 clocks | `latency_throughput` (`make test BUILD=small`) |
-| Throughput, both engines saturated | at least 31 per 32 clocks | worst 32-clock window 31, 7,964 results in 8,219 clocks | `latency_throughput` (`make test BUILD=small`) |
-| ACL insert at 50% load, 90% lookups | at most 200 clocks | 28.8 clocks mean (small build) | `unit_acl_upd` (`make test BUILD=small`) |
-| Route command, 100K prefixes, 90% lookups | at most 400 clocks | not yet measured, see known issues | `perf_route` (`make perf`) |
+| Lookup latency | at most 48, identical | 37 clocks for every lookup, both builds | `latency_throughput` and every top-level test (`make test`) |
+| Throughput, no updates | 1 result per clock | 3,999 results in 3,999 clocks | `latency_throughput` (`make test`) |
+| Throughput, both engines saturated | at least 31 per 32 clocks | worst 32-clock window 31, 7,964 results in 8,219 clocks | `latency_throughput` (`make test`) |
+| ACL insert at 50% load, 90% lookups | at most 200 clocks | 28.8 clocks (unit), 97.7 to 98.8 clocks (top level, small build) | `unit_acl_upd` (`make test`), `perf_acl_load` (`make perf`) |
+| Route command at 90% lookups | at most 400 clocks on a 100K-prefix table | 135.2 clocks back to back and 122.5 one at a time, on a 3,000-prefix table of the large build | `perf_route_mix +PREFIXES=3000` (`make perf`) |
+| Route command at 100% lookups | none | 628 clocks (small), 688 (large) | `latency_throughput` (`make test`) |
+| Cells, small build | about 60K (design review) | 466,056 cells and 132 SRAM macros | `make synth BUILD=small` |
+| Setup slack at 400 MHz, slow corner, before placement | no negative slack | +713 ps on data paths | `make synth BUILD=small` |
+
+Cells per unit from `make synth BUILD=small`: brl_acl_upd 170,259,
+brl_acl_probe 78,735, brl_lpm_upd 77,918, brl_alloc 54,013, brl_lpm_pipe
+45,998, brl_cmd 19,068, brl_key 16,511, top-level glue 3,554.
+
+`make mutants` runs 18 of the 30 deliberate test bugs in `dv/mutants/table.csv`
+(the shares of brl_key, brl_slot_arb, the route pipe, the ACL probe, the ACL
+engine and brl_cmd): 16 killed, one proved equivalent, one does not build. See
+`doc/mutants.rst`.
 
 ## Known issues
 
+- The small build synthesizes to 466K cells against the budget of about 60K.
+  brl_acl_upd (path store and hash trees) and brl_acl_probe (64 compares of 315
+  bits, 16 hashes) are the largest. `make pnr BUILD=small` has not been run.
+- `make synth BUILD=large` has not been run. The small build took about 70
+  minutes of synthesis here.
+- The route command figure has not been measured on the 100K-prefix table.
+  The large build simulates at about 1,100 clocks per second, so loading the
+  table takes about 3 hours. The capacity tests `cap_host`, `cap_acl` and
+  `cap_v6_48` have only run at reduced sizes (6,000 host routes on the large
+  build, every rule and host route of the small build).
+- Free blocks are never merged. A route that flaps keeps its arrays whole
+  (`route_flap`, 20,000 add and delete pairs, no table full), but adding /24s
+  to 1,024 nodes in rotation fills the small build's result bank at 7,625
+  routes of 16,384 (`rotated_fill` fails, `make perf`).
+- `perf_acl_load` on the small build fails: after 200 stage adds made one at a
+  time and a commit, ACL cleanup was still running after 1,000 polls of
+  `STATUS`, with `ACL_V0` 200 short. It is not yet known whether cleanup is
+  stuck or only slow. Reproduce with `+TEST=perf_acl_load +SEED=12`.
+- Both cuckoo searches (host routes and ACL) follow one random path without
+  backtracking, so table full can come while another path exists. ACL tuples
+  first report table full at 456 of 512 slots (small) and 1,632 of 2,048
+  (large), above the rated 50%.
+- Mutant row 17 survives and has no proof of equivalence, so the share of the
+  route engine and allocator is not in `make mutants`. Rows 6 and 26 left the
+  table (no build, line gone) and have not been replaced by a new draw.
+- The coverage and formal targets are not built yet.
+- CI takes about 45 minutes, above the 10-minute aim. Verilator inlines every
+  task call of the test program into one C++ function, which `run_tests.sh`
+  compiles at -O0.
+- The checkers' ownership and bank-copy properties use associative arrays and
+  run in simulation only. The reset checks in the checkers start at the second
+  rising edge of a reset.
