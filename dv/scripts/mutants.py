@@ -33,7 +33,7 @@ UNITS = {
     "cmd": ["rtl/brl_cmd.sv", "rtl/brl_cmd_regs.sv"],
 }
 
-VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "--x-initial-edge", "-O2",
+VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-O2",
              "-CFLAGS", "-O1", "-j", "4"]
 PLUSARGS = ["+SEED=11", "+verilator+seed+11", "+verilator+rand+reset+2"]
 

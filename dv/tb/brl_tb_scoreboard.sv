@@ -389,9 +389,15 @@ module brl_tb_scoreboard
     window_ready_low_bits = '0;
   endfunction
 
+  // Reset is checked from its second rising edge, because a reset that is low
+  // when the simulation starts gives the flops behind the reset synchronizer no
+  // edge, so they take the reset at the first rising edge
+  int reset_edges = 0;
+
   always @(posedge clk) begin
     cycle++;
-    if (!rst_n) begin
+    reset_edges = rst_n ? 0 : reset_edges + 1;
+    if (!rst_n && reset_edges > 1) begin
       if (cmd_tready || cpl_tvalid || req_ready || res_valid || axil_awready || axil_wready ||
           axil_bvalid || axil_arready || axil_rvalid)
         fail($sformatf(

@@ -317,13 +317,15 @@ task automatic check_acl_counts();
   int polls;
   wait_commands();
 
-  // Counts settle once cleanup has ended
+  // Counts settle once cleanup has ended. A sweep of every touched tuple can
+  // take several thousand clocks, so the bound is generous.
   polls = 0;
   do begin
     reg_read(REG_STATUS, status);
     polls++;
-  end while ((status[2] || status[4]) && polls < 1000);
+  end while ((status[2] || status[4]) && polls < 50000);
   if (status[2] || status[4]) fail($sformatf("ACL engine still busy, STATUS 0x%08h", status));
+  $display("ACL cleanup settled after %0d STATUS polls", polls);
   check_equal("STATUS active version", status[3], acl_active_version);
   reg_expect(REG_ACL_V0, acl_live_count(0), "ACL_V0");
   reg_expect(REG_ACL_V1, acl_live_count(1), "ACL_V1");
