@@ -397,9 +397,9 @@ module brl_tb_scoreboard
   always @(posedge clk) begin
     cycle++;
     reset_edges = rst_n ? 0 : reset_edges + 1;
-    if (!rst_n && reset_edges > 1) begin
-      if (cmd_tready || cpl_tvalid || req_ready || res_valid || axil_awready || axil_wready ||
-          axil_bvalid || axil_arready || axil_rvalid)
+    if (!rst_n) begin
+      if (reset_edges > 1 && (cmd_tready || cpl_tvalid || req_ready || res_valid || axil_awready || axil_wready ||
+          axil_bvalid || axil_arready || axil_rvalid))
         fail($sformatf(
              "output high during reset: cmd_tready %0d cpl_tvalid %0d req_ready %0d res_valid %0d awready %0d wready %0d bvalid %0d arready %0d rvalid %0d",
              cmd_tready,

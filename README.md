@@ -62,7 +62,7 @@ tests run in CI on both builds at seed 11.
 | Lookup latency | at most 48, identical | 37 clocks for every lookup, both builds | `latency_throughput` and every top-level test (`make test`) |
 | Throughput, no updates | 1 result per clock | 3,999 results in 3,999 clocks | `latency_throughput` (`make test`) |
 | Throughput, both engines saturated | at least 31 per 32 clocks | worst 32-clock window 31, 7,964 results in 8,219 clocks | `latency_throughput` (`make test`) |
-| ACL insert at 50% load, 90% lookups | at most 200 clocks | 28.8 clocks (unit), 97.7 to 98.8 clocks (top level, small build) | `unit_acl_upd` (`make test`), `perf_acl_load` (`make perf`) |
+| ACL insert at 50% load, 90% lookups | at most 200 clocks | 28.8 clocks (unit), 97.7 to 98.8 clocks (top level, small build, inserts made one at a time) | `unit_acl_upd` (`make test`), `perf_acl_load` (`make perf`) |
 | Route command at 90% lookups | at most 400 clocks on a 100K-prefix table | 135.2 clocks back to back and 122.5 one at a time, on a 3,000-prefix table of the large build | `perf_route_mix +PREFIXES=3000` (`make perf`) |
 | Route command at 100% lookups | none | 628 clocks (small), 688 (large) | `latency_throughput` (`make test`) |
 | Cells, small build | about 60K (design review) | 466,056 cells and 132 SRAM macros | `make synth BUILD=small` |
@@ -93,10 +93,10 @@ engine and brl_cmd): 16 killed, one proved equivalent, one does not build. See
   (`route_flap`, 20,000 add and delete pairs, no table full), but adding /24s
   to 1,024 nodes in rotation fills the small build's result bank at 7,625
   routes of 16,384 (`rotated_fill` fails, `make perf`).
-- `perf_acl_load` on the small build fails: after 200 stage adds made one at a
-  time and a commit, ACL cleanup was still running after 1,000 polls of
-  `STATUS`, with `ACL_V0` 200 short. It is not yet known whether cleanup is
-  stuck or only slow. Reproduce with `+TEST=perf_acl_load +SEED=12`.
+- ACL cleanup after a commit that follows more than 16 written buckets per
+  way sweeps every bucket of the touched tuples. In `perf_acl_load` (small
+  build, 200 single stage adds, then a commit) it took about 1,400 polls of
+  `STATUS`, several thousand clocks, and the next ACL command waits for it.
 - Both cuckoo searches (host routes and ACL) follow one random path without
   backtracking, so table full can come while another path exists. ACL tuples
   first report table full at 456 of 512 slots (small) and 1,632 of 2,048
@@ -109,5 +109,7 @@ engine and brl_cmd): 16 killed, one proved equivalent, one does not build. See
   task call of the test program into one C++ function, which `run_tests.sh`
   compiles at -O0.
 - The checkers' ownership and bank-copy properties use associative arrays and
-  run in simulation only. The reset checks in the checkers start at the second
-  rising edge of a reset.
+  run in simulation only. The reset checks of the checkers and of the
+  testbench start at the second rising edge of a reset, because in simulation
+  a reset that is already low at time 0 reaches the flops behind the reset
+  synchronizer only at the first rising edge. CI runs seed 11 only.
