@@ -44,18 +44,22 @@ design review in `doc/design_review.rst`.
 make lint                       # Verilator -Wall and slang, both builds; Verible format check
 make test BUILD=small SEED=11   # unit and top-level tests of one build
 make elab                       # Yosys elaboration: no latch, loop, undriven or multi-driven net
-make synth BUILD=large          # ORFS synthesis on ASAP7 at 400 MHz
-make pnr BUILD=small            # ORFS place and route of the small build
-make perf                       # route and ACL command figures on the large build
+make mutants                    # deliberate one-line RTL bugs, each run against its unit test
+make synth BUILD=small          # ORFS synthesis on ASAP7 at 400 MHz (BUILD=large too)
+make pnr BUILD=small            # ORFS place and route of the small build (not yet run)
+make perf                       # long tests: figures, capacity and allocator wear
 ```
 
 CI runs `.ci/run`, which calls `make lint`, `make test BUILD=small SEED=11`,
-`make test BUILD=large SEED=11` and `make elab`.
+`make test BUILD=large SEED=11`, `make elab` and `make mutants`. Every test
+prints `TEST PASSED` or `TEST FAILED`, and `make test` closes with a count line.
+A test listed in `dv/tests/known_issues.txt` may fail without failing the run.
+No test is listed there now.
 
 ## Measured results
 
-Every figure below is also a check in the test that measured it. The top-level
-tests run in CI on both builds at seed 11.
+The test figures with a target are also checks in the tests that measured
+them. The cell count and slack come from the synthesis reports.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
