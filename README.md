@@ -109,9 +109,9 @@ engine and brl_cmd): 16 killed, one proved equivalent, one does not build. See
   route engine and allocator is not in `make mutants`. Rows 6 and 26 left the
   table (no build, line gone) and have not been replaced by a new draw.
 - The coverage and formal targets are not built yet.
-- CI takes about 45 minutes, above the 10-minute aim. Verilator inlines every
-  task call of the test program into one C++ function, which `run_tests.sh`
-  compiles at -O0.
+- CI took 27 minutes on an 8-core machine, above the 10-minute aim, and will
+  take longer on 2 cores. Verilator inlines every task call of the test
+  program into one C++ function, which `run_tests.sh` compiles at -O0.
 - The checkers' ownership and bank-copy properties use associative arrays and
   run in simulation only. The reset checks of the checkers and of the
   testbench start at the second rising edge of a reset, because in simulation
