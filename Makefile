@@ -67,11 +67,13 @@ MUTANT_UNITS ?= keyarb pipe probe acl_upd cmd
 mutants:
 	@python3 dv/scripts/mutants.py run --units $(MUTANT_UNITS)
 
+UNIT ?= brl_top
+
 synth:
-	@BUILD=$(BUILD) syn/run.sh synth
+	@BUILD=$(BUILD) UNIT=$(UNIT) syn/run.sh synth
 
 pnr:
-	@BUILD=$(BUILD) syn/run.sh pnr
+	@BUILD=$(BUILD) UNIT=$(UNIT) syn/run.sh pnr
 
 clean:
 	rm -rf build

@@ -67,6 +67,8 @@ package brl_pkg;
   localparam int MAX_CHILD_ARRAY = 16;
   localparam int MAX_RES_ARRAY = 30;
   localparam int COUNT_W = 24;
+  localparam int PAGE_GRANULES = 32;
+  localparam int CLASS_W = $clog2(PAGE_GRANULES + 1);
 
   // Pipeline stage plan, in clocks after the intake register (cycle 0). Some
   // entries only document the plan, so unused ones are not lint errors.
@@ -315,6 +317,9 @@ package brl_pkg;
   } acl_stats_t;
 
   typedef logic [ALLOC_BANKS-1:0][COUNT_W-1:0] alloc_free_words_t;
+
+  // Longest free run of any page, per bank (0 when the bank has no free granule)
+  typedef logic [ALLOC_BANKS-1:0][CLASS_W-1:0] alloc_class_t;
 
   // Fixed hashes. Each is a CRC-16 of the key, reduced to the table's index
   // width. We precompute the CRC as a constant XOR matrix at elaboration, so

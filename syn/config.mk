@@ -1,11 +1,13 @@
-# OpenROAD flow setup for brl_top on ASAP7. BUILD=small or BUILD=large picks the file list.
+# OpenROAD flow setup on ASAP7. BUILD=small or BUILD=large picks the file list, and UNIT
+# picks the top module (brl_top, or one unit alone).
 BUILD ?= small
+UNIT ?= brl_top
 BRL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 BRL_FILE_LIST := $(shell cat $(BRL_ROOT)/rtl/brl_$(BUILD).f)
 
 export PLATFORM = asap7
-export DESIGN_NAME = brl_top
-export DESIGN_NICKNAME = brl_$(BUILD)
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = brl_$(BUILD)$(if $(filter-out brl_top,$(UNIT)),_$(patsubst brl_%,%,$(UNIT)))
 
 export VERILOG_FILES = $(addprefix $(BRL_ROOT)/,$(filter rtl/%.sv,$(BRL_FILE_LIST)))
 export VERILOG_DEFINES = -DBRL_SYNTH_MACROS $(patsubst +define+%,-D%,$(filter +define+%,$(BRL_FILE_LIST)))
@@ -18,7 +20,9 @@ export SYNTH_ARGS = -noabc
 # left to flatten into the top because a kept copy would need a buffer on every
 # bit of the bank accesses it passes straight through.
 BRL_UNITS = cmd key lpm_pipe acl_probe lpm_upd alloc acl_upd
+ifeq ($(UNIT),brl_top)
 export SYNTH_KEEP_MODULES = $(foreach unit,$(BRL_UNITS),brl_$(unit)$$brl_top.u_$(unit))
+endif
 
 # Every shape that brl_ram_1rw can pick
 BRL_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram_256x128 fakeram_256x64 fakeram7_256x32 \

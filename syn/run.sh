@@ -1,11 +1,15 @@
 #!/usr/bin/env bash
-# Runs the OpenROAD flow on one build: syn/run.sh synth|pnr, with BUILD=small|large
+# Runs the OpenROAD flow on one build: syn/run.sh synth|pnr, with BUILD=small|large and
+# UNIT=brl_top or one unit's module
 set -euo pipefail
 
 step=${1:-synth}
 build=${BUILD:-small}
+unit=${UNIT:-brl_top}
 root=$(cd "$(dirname "$0")/.." && pwd)
-work=${FLOW_WORK:-$root/build/$build/flow}
+nickname=brl_$build
+[ "$unit" = brl_top ] || nickname=${nickname}_${unit#brl_}
+work=${FLOW_WORK:-$root/build/$build/flow_${unit#brl_}}
 
 if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
   echo "syn: FLOW_HOME does not point at the OpenROAD flow" >&2
@@ -20,7 +24,7 @@ mkdir -p "$work"
 cd "$work"
 
 flow() {
-  make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" BUILD="$build" "$@"
+  make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" BUILD="$build" UNIT="$unit" "$@"
 }
 
 case $step in
@@ -38,4 +42,4 @@ case $step in
     ;;
 esac
 
-"$root/syn/report.sh" "$work/reports/asap7/brl_$build/base"
+"$root/syn/report.sh" "$work/reports/asap7/$nickname/base"

@@ -4,7 +4,7 @@
 set -u
 BUILD=${BUILD:-small}
 SEED=${SEED:-11}
-OUT=build/$BUILD
+OUT=${OUT_DIR:-build/$BUILD}
 RTL_F=rtl/brl_$BUILD.f
 DEFINES=""
 [ "$BUILD" = large ] && DEFINES="+define+BRL_BUILD_LARGE"
