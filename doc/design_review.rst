@@ -2,8 +2,9 @@ Design review
 =============
 
 The architecture was reviewed before design work by reviewers who had only the
-requirements and the architecture, and a second time later from the plan and
-the requirements alone. They worked concrete cases through the plan and
+requirements and the architecture, a second time later from the plan and the
+requirements alone, and a third time after the allocator, the ACL compare
+timing, the cleanup list and the cell budgets changed. They worked concrete cases through the plan and
 reported the faults they could show. The table keeps each fault, how the design
 answers it, and the test or run that covers it. Test names are top-level tests
 (``make test``, selected by ``+TEST=``), unit testbenches (``unit_<name>``) or
@@ -104,3 +105,60 @@ make targets.
      - A host-way hit counts only for IPv6 lookups, and IPv4 lookups do not
        read the host ways.
      - ``v4_v6_host_alias``, ``unit_pipe``
+   * - 10
+     - The second review of row 8: with the reserve refilled first, a flapping
+       route keeps its arrays whole, but /24s added to 1,024 nodes in rotation
+       still filled the small build's result bank at 7,625 of 16,384 routes,
+       because neighbouring free blocks never merged.
+     - high
+     - Every bank is cut into pages of 32 granules with a free map each, and
+       pages are listed by their longest free run in the allocator's own RAM.
+       A release sets its bits in the free map, so free neighbours merge by
+       construction and an emptied page is whole again.
+     - ``rotated_fill``, ``route_churn``, ``route_flap``, ``unit_alloc``
+       (merge with the left, the right and both neighbours)
+   * - 11
+     - A staged ACL write still waiting for its slot when ``acl_commit``
+       flips the version makes a lookup after the commit's completion miss the
+       new rule.
+     - high
+     - A stage command completes only after every write it issued has been
+       performed at its bank, so a commit behind it cannot flip over a queued
+       write.
+     - ``acl_commit_behind_stage`` (100% lookup load, writes held back to the
+       forced bubble), ``unit_acl_upd``
+   * - 12
+     - The whole small build, about 190K cells after the area work, needs
+       about 54 GB to place and route, so a layout of the whole build could
+       never pass on the 24 GB machines the flow runs on.
+     - high
+     - ``make pnr BUILD=small`` lays out every unit of the small build alone
+       from the one configuration and SDC. The whole-build layout is listed as
+       not run, with its cell count and the memory it would need.
+     - ``make pnr BUILD=small``
+   * - 13
+     - The ACL stash, 32 entries of 353 bits in the small build, was in no
+       unit's budget and costs about 22.6K cells as flops with a multiplexer
+       per bit.
+     - medium
+     - The stash has its own line of about 23K cells inside the ACL engine's
+       budget of 40K.
+     - ``make synth BUILD=small UNIT=brl_acl_upd``
+   * - 14
+     - Pages still fragment. A checkerboard of one-word holes leaves every
+       page in class 1, and a two-word add then fails with a quarter of the
+       bank free.
+     - medium
+     - Capacity is not claimed to be independent of the order of updates. The
+       occupancy registers give every bank's largest free class beside its
+       free count, so software can tell a fragmented bank from a full one.
+     - ``route_churn`` (occupancy at the first table full), ``cap_routes``
+       on the large build (``make perf``)
+   * - 15
+     - With only match, priority, rule index and action registered after the
+       bucket compare, the version filter had no live bits left to test, so
+       staged rules would match before their commit.
+     - low
+     - The live bit of the lookup's version is ANDed into each match in the
+       compare clock.
+     - ``acl_basic`` (lookups between stage and commit), ``unit_probe``
