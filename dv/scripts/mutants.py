@@ -187,7 +187,24 @@ def draw(args):
                        if (ROOT / path).exists()
                        for line in (ROOT / path).read_text().splitlines())
              for unit in pool}
-    share = quotas(sizes) if args.count == TOTAL else {u: args.count for u in pool}
+    if args.fill:
+        # Refill to TOTAL rows: each unit's share on today's code, less the rows it keeps
+        kept = {}
+        for row in rows:
+            kept[unit_of(row["file"])] = kept.get(unit_of(row["file"]), 0) + 1
+        target = quotas(sizes)
+        share = {unit: max(0, target[unit] - kept.get(unit, 0)) for unit in pool}
+        missing = TOTAL - len(rows)
+        for unit in sorted(share, key=lambda unit: -share[unit]):
+            while sum(share.values()) > missing and share[unit] > 0:
+                share[unit] -= 1
+        for unit in sorted(pool, key=lambda unit: kept.get(unit, 0) - target[unit]):
+            if sum(share.values()) < missing:
+                share[unit] += 1
+    elif args.count == TOTAL:
+        share = quotas(sizes)
+    else:
+        share = {u: args.count for u in pool}
 
     # Half the rows in control logic, alternating the odd one between units
     picked = []
@@ -223,6 +240,24 @@ def draw(args):
         writer.writerows(new_rows)
     for row in new_rows:
         print(f"{row['id']:>3} {row['kind']:<8} {row['file']}:{row['line']}  {row['new']}")
+    return 0
+
+
+def prune(args):
+    """Drop the rows that the last run found not built or with their line gone."""
+    report = (WORK / "report.txt").read_text().splitlines()
+    gone = {line.split()[0][1:] for line in report
+            if line.startswith("m") and line.split()[1] in ("line", "not")
+            and not line.split()[1:3] == ["not", "run"]}
+    rows = read_table()
+    keep = [row for row in rows if row["id"] not in gone]
+    with TABLE.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(keep)
+    for row in rows:
+        if row["id"] in gone:
+            print(f"dropped m{row['id']} {row['file']}:{row['line']}")
     return 0
 
 
@@ -377,13 +412,16 @@ def main():
     draw_parser.add_argument("--count", type=int, default=TOTAL,
                              help="rows in all, or rows per unit when not the default")
     draw_parser.add_argument("--units", nargs="*", help="draw only for these units")
+    draw_parser.add_argument("--fill", action="store_true",
+                             help="draw only the rows that bring the table back to 30")
+    commands.add_parser("prune", help="drop rows the last run found not built or line gone")
     run_parser = commands.add_parser("run", help="apply every row to a copy and run its test")
     run_parser.add_argument("--units", nargs="*", help="run only rows whose tests are these")
     run_parser.add_argument("--ids", nargs="*", type=int)
     run_parser.add_argument("--base-only", action="store_true",
                             help="only build and run the unmutated unit tests")
     args = parser.parse_args()
-    return draw(args) if args.command == "draw" else run(args)
+    return {"draw": draw, "run": run, "prune": prune}[args.command](args)
 
 
 if __name__ == "__main__":
