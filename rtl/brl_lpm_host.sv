@@ -1,8 +1,10 @@
-// IPv6 /128 routes in the two host ways for brl_lpm_upd. An add goes to a free
-// entry of either bucket the walk read, and when both are full we follow one
-// cuckoo path of at most MOVE_BOUND moves, one bucket read per step, before
-// touching anything. Moves then run from the free end back to the new entry,
-// each writing the entry into its new bucket before its old copy is replaced.
+// IPv6 /128 routes in the two host ways for brl_lpm_upd. The walk tells us
+// which entries match and which are free, and an add or delete then re-reads
+// its bucket and writes it back with one entry changed. When both buckets are
+// full we search one cuckoo path of at most MOVE_BOUND moves, keeping only the
+// bucket index and slot of every step, and then run the moves from the free end
+// back to the new entry, re-reading each bucket and writing every entry into
+// its new bucket before its old copy is overwritten.
 module brl_lpm_host
   import brl_pkg::*;
 (
@@ -34,40 +36,30 @@ module brl_lpm_host
 
   typedef enum logic [3:0] {
     H_IDLE,
-    H_SCAN,
     H_DECIDE,
+    H_FETCH,
+    H_FETCH_DATA,
     H_WRITE,
-    H_PICK,
-    H_HASH,
-    H_CHECK,
-    H_READ,
-    H_RDATA,
+    H_SEARCH_READ,
+    H_SEARCH_DATA,
     H_EVAL,
-    H_BUILD,
-    H_EXEC_WRITE,
-    H_EXEC_READ,
-    H_EXEC_RDATA,
+    H_PICK,
+    H_CHECK,
+    H_MOVE_WRITE,
+    H_BUCKET_READ,
+    H_BUCKET_DATA,
+    H_ENTRY_READ,
+    H_ENTRY_DATA,
     H_DONE
   } host_state_e;
 
+  typedef enum logic [1:0] {
+    PUT_CLEAR,
+    PUT_NEW,
+    PUT_MOVED
+  } put_e;
+
   host_state_e state_q;
-
-  walk_host_t  walk_q;
-  host_entry_t new_entry;
-
-  always_ff @(posedge clk) begin
-    if (pipe_lpmupd_walk_host_valid) begin
-      walk_q <= pipe_lpmupd_walk_host;
-    end
-  end
-
-  always_comb begin
-    new_entry       = '0;
-    new_entry.valid = 1'b1;
-    new_entry.vrf   = cmd_vrf;
-    new_entry.addr  = cmd_pfx;
-    new_entry.nh    = cmd_nh;
-  end
 
   function automatic logic [SLOT_W-1:0] first_slot(input logic [HOST_ENTRIES-1:0] hits);
     for (int i = 0; i < HOST_ENTRIES; i++) begin
@@ -78,60 +70,67 @@ module brl_lpm_host
     return '0;
   endfunction
 
-  // Matches and free entries in both walk buckets
+  // Matches and free entries of both walk buckets
   logic [HOST_WAYS-1:0][HOST_ENTRIES-1:0] match_q;
   logic [HOST_WAYS-1:0][HOST_ENTRIES-1:0] free_q;
+  logic [HOST_WAYS-1:0][     HOST_AW-1:0] walk_addr_q;
 
   always_ff @(posedge clk) begin
-    if (state_q == H_SCAN) begin
+    if (pipe_lpmupd_walk_host_valid) begin
+      walk_addr_q <= pipe_lpmupd_walk_host.addr;
       for (int way = 0; way < HOST_WAYS; way++) begin
         for (int e = 0; e < HOST_ENTRIES; e++) begin
-          match_q[way][e] <= walk_q.bucket[way][e].valid && walk_q.bucket[way][e].vrf == cmd_vrf &&
-              walk_q.bucket[way][e].addr == cmd_pfx;
-          free_q[way][e] <= !walk_q.bucket[way][e].valid;
+          match_q[way][e] <= pipe_lpmupd_walk_host.bucket[way][e].valid &&
+              pipe_lpmupd_walk_host.bucket[way][e].vrf == cmd_vrf &&
+              pipe_lpmupd_walk_host.bucket[way][e].addr == cmd_pfx;
+          free_q[way][e] <= !pipe_lpmupd_walk_host.bucket[way][e].valid;
         end
       end
     end
   end
 
-  // Search and move state
+  // Bucket being rewritten, and the entry moved into it
+  host_bucket_t                                 bucket_q;
+  host_entry_t                                  entry_q;
+  host_bucket_t                                 read_bucket;
+
+  // Path of the cuckoo search
   logic                                         start_way_q;
   logic         [      MOVE_W-1:0]              moves_q;
   logic         [      MOVE_W-1:0]              exec_q;
   logic         [      SLOT_W-1:0]              cand_q;
   logic         [      SLOT_W-1:0]              tries_q;
   logic         [      SLOT_W-1:0]              rotate_q;
-  host_entry_t                                  cand_entry_q;
   logic         [     HOST_AW-1:0]              alt_idx_q;
-  host_bucket_t                                 cur_bucket_q;
   logic         [      SLOT_W-1:0]              free_slot_q;
   logic         [    MOVE_BOUND:0][HOST_AW-1:0] path_idx_q;
   logic         [  MOVE_BOUND-1:0][ SLOT_W-1:0] path_slot_q;
-  host_entry_t  [  MOVE_BOUND-1:0]              path_entry_q;
 
   logic                                         cur_way;
   logic                                         exec_way;
   logic                                         alt_visited;
   logic         [HOST_ENTRIES-1:0]              cur_free;
-  logic         [     HOST_AW-1:0]              alt_hash0;
-  logic         [     HOST_AW-1:0]              alt_hash1;
+  logic         [       VRF_W-1:0]              cand_vrf;
+  logic         [      ADDR_W-1:0]              cand_addr;
+  logic         [     HOST_AW-1:0]              alt_idx;
 
-  assign cur_way  = start_way_q ^ moves_q[0];
-  assign exec_way = start_way_q ^ exec_q[0];
+  assign cur_way   = start_way_q ^ moves_q[0];
+  assign exec_way  = start_way_q ^ exec_q[0];
+  assign cand_vrf  = bucket_q[cand_q].vrf;
+  assign cand_addr = bucket_q[cand_q].addr;
 
   always_comb begin
     for (int e = 0; e < HOST_ENTRIES; e++) begin
-      cur_free[e] = !cur_bucket_q[e].valid;
+      cur_free[e] = !bucket_q[e].valid;
     end
   end
 
   // Alternate bucket of the candidate, in the other way
-  assign alt_hash0 = host_hash(cand_entry_q.vrf, cand_entry_q.addr, 1'b0);
-  assign alt_hash1 = host_hash(cand_entry_q.vrf, cand_entry_q.addr, 1'b1);
+  assign alt_idx = host_hash(cand_vrf, cand_addr, !cur_way);
 
-  // Buckets already on the path, or either bucket of the new entry
+  // Buckets already on the path, or the new entry's own bucket in that way
   always_comb begin
-    alt_visited = cur_way ? (alt_idx_q == walk_q.addr[0]) : (alt_idx_q == walk_q.addr[1]);
+    alt_visited = alt_idx_q == walk_addr_q[!cur_way];
     for (int i = 1; i <= MOVE_BOUND; i++) begin
       if (MOVE_W'(i) <= moves_q && (start_way_q ^ i[0]) != cur_way && path_idx_q[i] == alt_idx_q) begin
         alt_visited = 1'b1;
@@ -139,72 +138,93 @@ module brl_lpm_host
     end
   end
 
-  // Bank request
-  logic      req_valid_q;
-  logic      req_way_q;
-  host_acc_t req_acc_q;
-  logic      req_grant;
+  // Bank request, one at a time
+  logic                       req_valid_q;
+  logic                       req_way_q;
+  logic                       req_we_q;
+  logic         [HOST_AW-1:0] req_addr_q;
+  logic         [ SLOT_W-1:0] put_slot_q;
+  put_e                       put_q;
+  logic                       req_grant;
+  host_entry_t                new_entry;
+  host_entry_t                put_entry;
+  host_bucket_t               write_bucket;
 
-  assign req_grant = req_valid_q && host_grant[req_way_q];
+  assign req_grant   = req_valid_q && host_grant[req_way_q];
+  assign read_bucket = pipe_upd_host_rdata[req_way_q];
 
   always_comb begin
+    new_entry       = '0;
+    new_entry.valid = 1'b1;
+    new_entry.vrf   = cmd_vrf;
+    new_entry.addr  = cmd_pfx;
+    new_entry.nh    = cmd_nh;
+
+    unique case (put_q)
+      PUT_NEW:   put_entry = new_entry;
+      PUT_MOVED: put_entry = entry_q;
+      default:   put_entry = '0;
+    endcase
+    write_bucket             = bucket_q;
+    write_bucket[put_slot_q] = put_entry;
+
     for (int way = 0; way < HOST_WAYS; way++) begin
-      host_valid[way] = req_valid_q && (req_way_q == way[0]);
-      host_acc[way]   = req_acc_q;
+      host_valid[way]     = req_valid_q && (req_way_q == way[0]);
+      host_acc[way].we    = req_we_q;
+      host_acc[way].addr  = req_addr_q;
+      host_acc[way].wdata = write_bucket;
     end
   end
 
-  // Bucket written by a move
-  host_bucket_t exec_bucket;
-  logic [SLOT_W-1:0] exec_slot;
+  // Move of path step exec_q into its bucket
+  logic [SLOT_W-1:0] move_slot;
 
-  always_comb begin
-    exec_slot   = (exec_q == moves_q) ? free_slot_q : path_slot_q[(MOVE_W-1)'(exec_q)];
-    exec_bucket = cur_bucket_q;
-    if (exec_q == '0) begin
-      exec_bucket[exec_slot] = new_entry;
-    end else begin
-      exec_bucket[exec_slot] = path_entry_q[(MOVE_W-1)'(exec_q-1'b1)];
-    end
-  end
+  assign move_slot = (exec_q == moves_q) ? free_slot_q : path_slot_q[(MOVE_W-1)'(exec_q)];
 
-  // Entry written by a plain add or delete
-  logic         decide_way;
-  host_bucket_t decide_bucket;
+  // Plain add or delete
+  logic              plain_way;
+  logic [SLOT_W-1:0] plain_slot;
 
   always_comb begin
     if (cmd_del) begin
-      decide_way    = match_q[0] == '0;
-      decide_bucket = walk_q.bucket[decide_way];
-      decide_bucket[first_slot(match_q[decide_way])] = '0;
+      plain_way  = match_q[0] == '0;
+      plain_slot = first_slot(match_q[plain_way]);
     end else begin
-      decide_way    = free_q[0] == '0;
-      decide_bucket = walk_q.bucket[decide_way];
-      decide_bucket[first_slot(free_q[decide_way])] = new_entry;
+      plain_way  = free_q[0] == '0;
+      plain_slot = first_slot(free_q[plain_way]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == H_FETCH_DATA || state_q == H_SEARCH_DATA || state_q == H_BUCKET_DATA) begin
+      bucket_q <= read_bucket;
+    end
+    if (state_q == H_ENTRY_DATA) begin
+      entry_q <= read_bucket[path_slot_q[(MOVE_W-1)'(exec_q-1'b1)]];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q      <= H_IDLE;
-      req_way_q    <= 1'b0;
-      req_acc_q    <= '0;
-      free_slot_q  <= '0;
-      cand_entry_q <= '0;
-      alt_idx_q    <= '0;
-      cur_bucket_q <= '0;
-      path_idx_q   <= '0;
-      path_slot_q  <= '0;
-      path_entry_q <= '0;
-      req_valid_q  <= 1'b0;
-      host_done    <= 1'b0;
-      host_status  <= STATUS_OK;
-      rotate_q     <= '0;
-      start_way_q  <= 1'b0;
-      moves_q      <= '0;
-      exec_q       <= '0;
-      cand_q       <= '0;
-      tries_q      <= '0;
+      state_q     <= H_IDLE;
+      req_valid_q <= 1'b0;
+      req_way_q   <= 1'b0;
+      req_we_q    <= 1'b0;
+      req_addr_q  <= '0;
+      put_slot_q  <= '0;
+      put_q       <= PUT_CLEAR;
+      free_slot_q <= '0;
+      alt_idx_q   <= '0;
+      path_idx_q  <= '0;
+      path_slot_q <= '0;
+      host_done   <= 1'b0;
+      host_status <= STATUS_OK;
+      rotate_q    <= '0;
+      start_way_q <= 1'b0;
+      moves_q     <= '0;
+      exec_q      <= '0;
+      cand_q      <= '0;
+      tries_q     <= '0;
     end else begin
       host_done <= 1'b0;
       if (req_grant) begin
@@ -214,12 +234,8 @@ module brl_lpm_host
       unique case (state_q)
         H_IDLE: begin
           if (host_start) begin
-            state_q <= H_SCAN;
+            state_q <= H_DECIDE;
           end
-        end
-
-        H_SCAN: begin
-          state_q <= H_DECIDE;
         end
 
         H_DECIDE: begin
@@ -235,17 +251,34 @@ module brl_lpm_host
             host_status <= STATUS_DUPLICATE;
             state_q     <= H_DONE;
           end else if (cmd_del || free_q != '0) begin
-            req_valid_q     <= 1'b1;
-            req_way_q       <= decide_way;
-            req_acc_q.we    <= 1'b1;
-            req_acc_q.addr  <= walk_q.addr[decide_way];
-            req_acc_q.wdata <= decide_bucket;
-            state_q         <= H_WRITE;
+            req_valid_q <= 1'b1;
+            req_way_q   <= plain_way;
+            req_we_q    <= 1'b0;
+            req_addr_q  <= walk_addr_q[plain_way];
+            put_slot_q  <= plain_slot;
+            put_q       <= cmd_del ? PUT_CLEAR : PUT_NEW;
+            state_q     <= H_FETCH;
           end else begin
-            cur_bucket_q  <= walk_q.bucket[0];
-            path_idx_q[0] <= walk_q.addr[0];
-            state_q       <= H_PICK;
+            path_idx_q[0] <= walk_addr_q[0];
+            req_valid_q   <= 1'b1;
+            req_way_q     <= 1'b0;
+            req_we_q      <= 1'b0;
+            req_addr_q    <= walk_addr_q[0];
+            state_q       <= H_SEARCH_READ;
           end
+        end
+
+        // Plain add or delete
+        H_FETCH: begin
+          if (req_grant) begin
+            state_q <= H_FETCH_DATA;
+          end
+        end
+
+        H_FETCH_DATA: begin
+          req_valid_q <= 1'b1;
+          req_we_q    <= 1'b1;
+          state_q     <= H_WRITE;
         end
 
         H_WRITE: begin
@@ -256,61 +289,26 @@ module brl_lpm_host
         end
 
         // Path search
-        H_PICK: begin
-          cand_entry_q <= cur_bucket_q[cand_q];
-          state_q      <= H_HASH;
-        end
-
-        H_HASH: begin
-          alt_idx_q <= cur_way ? alt_hash0 : alt_hash1;
-          state_q   <= H_CHECK;
-        end
-
-        H_CHECK: begin
-          if (!alt_visited) begin
-            path_idx_q[moves_q+1'b1]          <= alt_idx_q;
-            path_slot_q[moves_q[MOVE_W-2:0]]  <= cand_q;
-            path_entry_q[moves_q[MOVE_W-2:0]] <= cand_entry_q;
-            moves_q                           <= moves_q + 1'b1;
-            req_valid_q                       <= 1'b1;
-            req_way_q                         <= ~cur_way;
-            req_acc_q                         <= '0;
-            req_acc_q.addr                    <= alt_idx_q;
-            state_q                           <= H_READ;
-          end else if (tries_q != SLOT_W'(HOST_ENTRIES - 1)) begin
-            tries_q <= tries_q + 1'b1;
-            cand_q  <= cand_q + 1'b1;
-            state_q <= H_PICK;
-          end else if (moves_q == '0 && !start_way_q) begin
-            // Dead end in the way-0 bucket, retry from way 1
-            start_way_q   <= 1'b1;
-            tries_q       <= '0;
-            cur_bucket_q  <= walk_q.bucket[1];
-            path_idx_q[0] <= walk_q.addr[1];
-            state_q       <= H_PICK;
-          end else begin
-            host_status <= STATUS_TABLE_FULL;
-            state_q     <= H_DONE;
-          end
-        end
-
-        H_READ: begin
+        H_SEARCH_READ: begin
           if (req_grant) begin
-            state_q <= H_RDATA;
+            state_q <= H_SEARCH_DATA;
           end
         end
 
-        H_RDATA: begin
-          cur_bucket_q <= pipe_upd_host_rdata[req_way_q];
-          state_q      <= H_EVAL;
+        H_SEARCH_DATA: begin
+          state_q <= H_EVAL;
         end
 
         H_EVAL: begin
           tries_q <= '0;
-          if (cur_free != '0) begin
+          if (cur_free != '0 && moves_q != '0) begin
             free_slot_q <= first_slot(cur_free);
             exec_q      <= moves_q;
-            state_q     <= H_BUILD;
+            req_valid_q <= 1'b1;
+            req_way_q   <= !cur_way;
+            req_we_q    <= 1'b0;
+            req_addr_q  <= path_idx_q[moves_q-1'b1];
+            state_q     <= H_ENTRY_READ;
           end else if (moves_q == MOVE_W'(MOVE_BOUND)) begin
             host_status <= STATUS_TABLE_FULL;
             state_q     <= H_DONE;
@@ -319,41 +317,95 @@ module brl_lpm_host
           end
         end
 
-        // Moves, from the free end back to the new entry
-        H_BUILD: begin
-          req_valid_q     <= 1'b1;
-          req_way_q       <= exec_way;
-          req_acc_q.we    <= 1'b1;
-          req_acc_q.addr  <= path_idx_q[exec_q];
-          req_acc_q.wdata <= exec_bucket;
-          state_q         <= H_EXEC_WRITE;
+        H_PICK: begin
+          alt_idx_q <= alt_idx;
+          state_q   <= H_CHECK;
         end
 
-        H_EXEC_WRITE: begin
+        H_CHECK: begin
+          if (!alt_visited) begin
+            path_idx_q[moves_q+1'b1]         <= alt_idx_q;
+            path_slot_q[moves_q[MOVE_W-2:0]] <= cand_q;
+            moves_q                          <= moves_q + 1'b1;
+            req_valid_q                      <= 1'b1;
+            req_way_q                        <= !cur_way;
+            req_we_q                         <= 1'b0;
+            req_addr_q                       <= alt_idx_q;
+            state_q                          <= H_SEARCH_READ;
+          end else if (tries_q != SLOT_W'(HOST_ENTRIES - 1)) begin
+            tries_q <= tries_q + 1'b1;
+            cand_q  <= cand_q + 1'b1;
+            state_q <= H_PICK;
+          end else if (moves_q == '0 && !start_way_q) begin
+            // Dead end in the way-0 bucket, retry from way 1
+            start_way_q   <= 1'b1;
+            tries_q       <= '0;
+            path_idx_q[0] <= walk_addr_q[1];
+            req_valid_q   <= 1'b1;
+            req_way_q     <= 1'b1;
+            req_we_q      <= 1'b0;
+            req_addr_q    <= walk_addr_q[1];
+            state_q       <= H_SEARCH_READ;
+          end else begin
+            host_status <= STATUS_TABLE_FULL;
+            state_q     <= H_DONE;
+          end
+        end
+
+        // Moves, from the free end back to the new entry. The bucket of the
+        // step is in bucket_q, and the entry moving into it in entry_q.
+        H_MOVE_WRITE: begin
           if (req_grant) begin
             if (exec_q == '0) begin
               host_status <= STATUS_OK;
               state_q     <= H_DONE;
             end else begin
-              exec_q         <= exec_q - 1'b1;
-              req_valid_q    <= 1'b1;
-              req_way_q      <= ~exec_way;
-              req_acc_q      <= '0;
-              req_acc_q.addr <= path_idx_q[exec_q-1'b1];
-              state_q        <= H_EXEC_READ;
+              exec_q      <= exec_q - 1'b1;
+              req_valid_q <= 1'b1;
+              req_way_q   <= !exec_way;
+              req_we_q    <= 1'b0;
+              req_addr_q  <= path_idx_q[exec_q-1'b1];
+              state_q     <= H_BUCKET_READ;
             end
           end
         end
 
-        H_EXEC_READ: begin
+        H_BUCKET_READ: begin
           if (req_grant) begin
-            state_q <= H_EXEC_RDATA;
+            state_q <= H_BUCKET_DATA;
           end
         end
 
-        H_EXEC_RDATA: begin
-          cur_bucket_q <= pipe_upd_host_rdata[req_way_q];
-          state_q      <= H_BUILD;
+        H_BUCKET_DATA: begin
+          req_valid_q <= 1'b1;
+          req_we_q    <= exec_q == '0;
+          if (exec_q == '0) begin
+            req_way_q  <= exec_way;
+            req_addr_q <= path_idx_q[0];
+            put_slot_q <= path_slot_q[0];
+            put_q      <= PUT_NEW;
+            state_q    <= H_MOVE_WRITE;
+          end else begin
+            req_way_q  <= !exec_way;
+            req_addr_q <= path_idx_q[exec_q-1'b1];
+            state_q    <= H_ENTRY_READ;
+          end
+        end
+
+        H_ENTRY_READ: begin
+          if (req_grant) begin
+            state_q <= H_ENTRY_DATA;
+          end
+        end
+
+        H_ENTRY_DATA: begin
+          req_valid_q <= 1'b1;
+          req_we_q    <= 1'b1;
+          req_way_q   <= exec_way;
+          req_addr_q  <= path_idx_q[exec_q];
+          put_slot_q  <= move_slot;
+          put_q       <= PUT_MOVED;
+          state_q     <= H_MOVE_WRITE;
         end
 
         H_DONE: begin

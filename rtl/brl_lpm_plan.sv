@@ -1,7 +1,8 @@
-// Route command planner for brl_lpm_upd. We keep what the walk reported, then
-// in three registered steps work out whether the command is a duplicate or a
-// miss, which arrays it reserves and frees, how its one array copy runs and
-// which word it commits.
+// Route command planner for brl_lpm_upd. While the walk runs we keep only the
+// deepest node, the deepest node that would survive a collapse, and the address
+// of every node on the path. After the walk, three registered steps decide
+// whether the command is a duplicate or a miss, which arrays it reserves and
+// frees, how its one array copy runs and which word it commits.
 module brl_lpm_plan
   import brl_pkg::*;
 (
@@ -27,21 +28,23 @@ module brl_lpm_plan
     output logic    plan_early,
     output status_e plan_status,
 
-    // Reservations and frees
-    output logic [ALLOC_BANKS-1:0]                   plan_alloc_need,
-    output logic [ALLOC_BANKS-1:0][ALLOC_SIZE_W-1:0] plan_alloc_size,
-    output logic [ALLOC_BANKS-1:0]                   plan_free_need,
-    output logic [ALLOC_BANKS-1:0][ ALLOC_PTR_W-1:0] plan_free_ptr,
-    output logic [ALLOC_BANKS-1:0][ALLOC_SIZE_W-1:0] plan_free_size,
-    output logic [ALLOC_BANKS-1:0]                   plan_free_refill,
+    // Reservations
+    output logic [ALLOC_BANKS-1:0] plan_alloc_need,
+
+    // Frees, looked up one bank at a time
+    output logic [ ALLOC_BANKS-1:0] plan_free_need,
+    input  logic [ALLOC_BANK_W-1:0] free_bank,
+    output logic [ ALLOC_PTR_W-1:0] plan_free_ptr,
+    output logic [ALLOC_SIZE_W-1:0] plan_free_size,
+    output logic                    plan_free_refill,
 
     // Array copy
     output logic                    plan_copy_en,
     output logic                    plan_copy_res,
     output logic [             3:0] plan_copy_level,
-    output logic                    plan_copy_insert,
+    output logic [ALLOC_BANK_W-1:0] plan_copy_bank,
     output logic [ ALLOC_PTR_W-1:0] plan_copy_old_ptr,
-    output logic [ALLOC_SIZE_W-1:0] plan_copy_old_size,
+    output logic [ALLOC_SIZE_W-1:0] plan_copy_new_size,
     output logic [ALLOC_SIZE_W-1:0] plan_copy_rank,
 
     // New path below the last node
@@ -50,15 +53,14 @@ module brl_lpm_plan
     output logic [           3:0] plan_target_level,
     output logic [           4:0] plan_target_pos,
 
-    // Commit word
-    output logic                           plan_commit_root,
-    output logic        [             3:0] plan_commit_level,
-    output logic        [  NODE_PTR_W-1:0] plan_commit_addr,
-    output node_word_t                     plan_commit_node,
-    output root_entry_t                    plan_commit_root_word,
-    output logic                           plan_fill_child,
-    output logic                           plan_fill_res,
-    output logic        [ALLOC_BANK_W-1:0] plan_fill_bank
+    // Commit word, before the new pointers are filled in
+    output logic                         plan_commit_root,
+    output logic        [           3:0] plan_commit_level,
+    output logic        [NODE_PTR_W-1:0] plan_commit_addr,
+    output node_word_t                   plan_commit_node,
+    output root_entry_t                  plan_commit_root_word,
+    output logic                         plan_fill_child,
+    output logic                         plan_fill_res
 );
 
   localparam int LEVEL_W = 4;
@@ -73,19 +75,43 @@ module brl_lpm_plan
     return total;
   endfunction
 
+  // Levels below the target can survive a collapse
+  logic [        5:0] len_less_one;
+  logic [LEVEL_W-1:0] target_level;
+  logic [        2:0] target_depth;
+  logic               report_survives;
+
+  assign len_less_one = 6'(cmd_len - 1'b1);
+  assign target_level = len_less_one[LEVEL_W+1:2];
+  assign target_depth = {1'b0, len_less_one[1:0]} + 3'd1;
+  assign report_survives = (pipe_lpmupd_walk_node.level < target_level) &&
+      ((pipe_lpmupd_walk_node.word.ibm != '0) ||
+       ((pipe_lpmupd_walk_node.word.ebm & (pipe_lpmupd_walk_node.word.ebm - 1'b1)) != '0));
+
   // Walk capture
   root_entry_t                                  root_q;
-  node_word_t  [NUM_LEVELS-1:0]                 path_word_q;
   logic        [NUM_LEVELS-1:0][NODE_PTR_W-1:0] path_addr_q;
-  logic        [NUM_LEVELS-1:0]                 path_valid_q;
+  logic                                         last_any_q;
+  logic        [   LEVEL_W-1:0]                 last_level_q;
+  logic        [NODE_PTR_W-1:0]                 last_addr_q;
+  node_word_t                                   last_word_q;
+  logic                                         keep_any_q;
+  logic        [   LEVEL_W-1:0]                 keep_level_q;
+  logic        [NODE_PTR_W-1:0]                 keep_addr_q;
+  node_word_t                                   keep_word_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      path_valid_q <= '0;
+      last_any_q <= 1'b0;
+      keep_any_q <= 1'b0;
     end else if (walk_start) begin
-      path_valid_q <= '0;
+      last_any_q <= 1'b0;
+      keep_any_q <= 1'b0;
     end else if (pipe_lpmupd_walk_node_valid) begin
-      path_valid_q[pipe_lpmupd_walk_node.level] <= 1'b1;
+      last_any_q <= 1'b1;
+      if (report_survives) begin
+        keep_any_q <= 1'b1;
+      end
     end
   end
 
@@ -94,59 +120,27 @@ module brl_lpm_plan
       root_q <= pipe_lpmupd_walk_root;
     end
     if (pipe_lpmupd_walk_node_valid) begin
-      path_word_q[pipe_lpmupd_walk_node.level] <= pipe_lpmupd_walk_node.word;
       path_addr_q[pipe_lpmupd_walk_node.level] <= pipe_lpmupd_walk_node.addr;
+      last_level_q                             <= pipe_lpmupd_walk_node.level;
+      last_addr_q                              <= pipe_lpmupd_walk_node.addr;
+      last_word_q                              <= pipe_lpmupd_walk_node.word;
+      if (report_survives) begin
+        keep_level_q <= pipe_lpmupd_walk_node.level;
+        keep_addr_q  <= pipe_lpmupd_walk_node.addr;
+        keep_word_q  <= pipe_lpmupd_walk_node.word;
+      end
     end
   end
 
-  // Target, last node and survivor
+  // Positions in the chosen nodes
   logic                  valid_s1;
   logic                  zero_len_s1;
   logic [   LEVEL_W-1:0] target_s1;
   logic [           4:0] pos_s1;
-  logic                  last_any_s1;
-  logic [   LEVEL_W-1:0] last_s1;
-  logic                  keep_any_s1;
-  logic [   LEVEL_W-1:0] keep_s1;
-
-  logic [           5:0] len_less_one;
-  logic [   LEVEL_W-1:0] target_level;
-  logic [           2:0] target_depth;
-  logic [NUM_LEVELS-1:0] survive;
-  logic                  last_any;
-  logic [   LEVEL_W-1:0] last_level;
-  logic                  keep_any;
-  logic [   LEVEL_W-1:0] keep_level;
-
-  assign len_less_one = 6'(cmd_len - 1'b1);
-  assign target_level = len_less_one[LEVEL_W+1:2];
-  assign target_depth = {1'b0, len_less_one[1:0]} + 3'd1;
-
-  always_comb begin
-    last_any   = 1'b0;
-    last_level = '0;
-    for (int i = 0; i < NUM_LEVELS; i++) begin
-      if (path_valid_q[i]) begin
-        last_any   = 1'b1;
-        last_level = LEVEL_W'(i);
-      end
-    end
-  end
-
-  // Levels kept by a collapse
-  always_comb begin
-    keep_any   = 1'b0;
-    keep_level = '0;
-    for (int i = 0; i < NUM_LEVELS; i++) begin
-      survive[i] = path_valid_q[i] && (LEVEL_W'(i) < target_level) &&
-          ((path_word_q[i].ibm != '0) ||
-           ((path_word_q[i].ebm & (path_word_q[i].ebm - 1'b1)) != '0));
-      if (survive[i]) begin
-        keep_any   = 1'b1;
-        keep_level = LEVEL_W'(i);
-      end
-    end
-  end
+  logic                  target_exists_s1;
+  logic [           3:0] last_nibble_s1;
+  logic [           3:0] keep_nibble_s1;
+  logic [NUM_LEVELS-1:0] removed_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -158,33 +152,44 @@ module brl_lpm_plan
 
   always_ff @(posedge clk) begin
     if (plan_start) begin
-      zero_len_s1 <= cmd_len == '0;
-      target_s1   <= target_level;
-      pos_s1      <= ibm_pos(target_depth, addr_nibble(cmd_pfx, int'(target_level)));
-      last_any_s1 <= last_any;
-      last_s1     <= last_level;
-      keep_any_s1 <= keep_any;
-      keep_s1     <= keep_level;
+      zero_len_s1      <= cmd_len == '0;
+      target_s1        <= target_level;
+      pos_s1           <= ibm_pos(target_depth, addr_nibble(cmd_pfx, int'(target_level)));
+      target_exists_s1 <= last_any_q && (last_level_q == target_level);
+      last_nibble_s1   <= addr_nibble(cmd_pfx, int'(last_level_q));
+      keep_nibble_s1   <= addr_nibble(cmd_pfx, int'(keep_level_q));
+      for (int i = 0; i < NUM_LEVELS; i++) begin
+        removed_s1[i] <= (LEVEL_W'(i) <= target_level) &&
+            (!keep_any_q || (LEVEL_W'(i) > keep_level_q));
+      end
     end
   end
 
-  // Words of the chosen nodes
-  logic                        valid_s2;
-  logic                        zero_len_s2;
-  logic       [   LEVEL_W-1:0] target_s2;
-  logic       [           4:0] pos_s2;
-  logic                        target_exists_s2;
-  logic                        last_any_s2;
-  logic       [   LEVEL_W-1:0] last_s2;
-  node_word_t                  last_word_s2;
-  logic       [NODE_PTR_W-1:0] last_addr_s2;
-  logic       [           3:0] last_nibble_s2;
-  logic                        keep_any_s2;
-  logic       [   LEVEL_W-1:0] keep_s2;
-  node_word_t                  keep_word_s2;
-  logic       [NODE_PTR_W-1:0] keep_addr_s2;
-  logic       [           3:0] keep_nibble_s2;
-  logic       [NUM_LEVELS-1:0] removed_s2;
+  // Counts and ranks
+  logic                    valid_s2;
+  logic                    zero_len_s2;
+  logic [     LEVEL_W-1:0] target_s2;
+  logic [             4:0] pos_s2;
+  logic                    target_exists_s2;
+  logic [             3:0] last_nibble_s2;
+  logic [             3:0] keep_nibble_s2;
+  logic [  NUM_LEVELS-1:0] removed_s2;
+  logic                    prefix_hit_s2;
+  logic                    node_keeps_s2;
+  logic [ALLOC_SIZE_W-1:0] res_count_s2;
+  logic [ALLOC_SIZE_W-1:0] res_rank_s2;
+  logic [ALLOC_SIZE_W-1:0] last_count_s2;
+  logic [ALLOC_SIZE_W-1:0] last_rank_s2;
+  logic [ALLOC_SIZE_W-1:0] keep_count_s2;
+  logic [ALLOC_SIZE_W-1:0] keep_rank_s2;
+
+  logic [       IBM_W-1:0] pos_bit;
+  logic [       EBM_W-1:0] last_below;
+  logic [       EBM_W-1:0] keep_below;
+
+  assign pos_bit    = IBM_W'(1) << pos_s1;
+  assign last_below = (EBM_W'(1) << last_nibble_s1) - 1'b1;
+  assign keep_below = (EBM_W'(1) << keep_nibble_s1) - 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -199,243 +204,180 @@ module brl_lpm_plan
       zero_len_s2      <= zero_len_s1;
       target_s2        <= target_s1;
       pos_s2           <= pos_s1;
-      target_exists_s2 <= last_any_s1 && (last_s1 == target_s1);
-      last_any_s2      <= last_any_s1;
-      last_s2          <= last_s1;
-      last_word_s2     <= path_word_q[last_s1];
-      last_addr_s2     <= path_addr_q[last_s1];
-      last_nibble_s2   <= addr_nibble(cmd_pfx, int'(last_s1));
-      keep_any_s2      <= keep_any_s1;
-      keep_s2          <= keep_s1;
-      keep_word_s2     <= path_word_q[keep_s1];
-      keep_addr_s2     <= path_addr_q[keep_s1];
-      keep_nibble_s2   <= addr_nibble(cmd_pfx, int'(keep_s1));
-      for (int i = 0; i < NUM_LEVELS; i++) begin
-        removed_s2[i] <= (LEVEL_W'(i) <= target_s1) && (!keep_any_s1 || (LEVEL_W'(i) > keep_s1));
-      end
+      target_exists_s2 <= target_exists_s1;
+      last_nibble_s2   <= last_nibble_s1;
+      keep_nibble_s2   <= keep_nibble_s1;
+      removed_s2       <= removed_s1;
+      prefix_hit_s2    <= target_exists_s1 && ((last_word_q.ibm & pos_bit) != '0);
+      node_keeps_s2    <= ((last_word_q.ibm & ~pos_bit) != '0) || (last_word_q.ebm != '0);
+      res_count_s2     <= count_ones(last_word_q.ibm);
+      res_rank_s2      <= count_ones(last_word_q.ibm & (pos_bit - 1'b1));
+      last_count_s2    <= count_ones(IBM_W'(last_word_q.ebm));
+      last_rank_s2     <= count_ones(IBM_W'(last_word_q.ebm & last_below));
+      keep_count_s2    <= count_ones(IBM_W'(keep_word_q.ebm));
+      keep_rank_s2     <= count_ones(IBM_W'(keep_word_q.ebm & keep_below));
     end
   end
 
-  // Case, status and tables
-  logic [       IBM_W-1:0] pos_bit;
-  logic [       IBM_W-1:0] pos_below;
-  logic [       EBM_W-1:0] last_bit;
-  logic [       EBM_W-1:0] last_below;
-  logic [       EBM_W-1:0] keep_bit;
-  logic [       EBM_W-1:0] keep_below;
-  logic                    prefix_hit;
-  logic                    node_keeps;
-  logic [ALLOC_SIZE_W-1:0] res_count;
-  logic [ALLOC_SIZE_W-1:0] res_rank;
-  logic [ALLOC_SIZE_W-1:0] last_count;
-  logic [ALLOC_SIZE_W-1:0] last_rank;
-  logic [ALLOC_SIZE_W-1:0] keep_count;
-  logic [ALLOC_SIZE_W-1:0] keep_rank;
-  logic [      BANK_W-1:0] grow_bank;
-  logic [      BANK_W-1:0] keep_bank;
-
-  assign pos_bit    = IBM_W'(1) << pos_s2;
-  assign pos_below  = pos_bit - 1'b1;
-  assign last_bit   = EBM_W'(1) << last_nibble_s2;
-  assign last_below = last_bit - 1'b1;
-  assign keep_bit   = EBM_W'(1) << keep_nibble_s2;
-  assign keep_below = keep_bit - 1'b1;
-  assign prefix_hit = target_exists_s2 && ((last_word_s2.ibm & pos_bit) != '0);
-  assign node_keeps = ((last_word_s2.ibm & ~pos_bit) != '0) || (last_word_s2.ebm != '0);
-  assign res_count  = count_ones(last_word_s2.ibm);
-  assign res_rank   = count_ones(last_word_s2.ibm & pos_below);
-  assign last_count = count_ones(IBM_W'(last_word_s2.ebm));
-  assign last_rank  = count_ones(IBM_W'(last_word_s2.ebm & last_below));
-  assign keep_count = count_ones(IBM_W'(keep_word_s2.ebm));
-  assign keep_rank  = count_ones(IBM_W'(keep_word_s2.ebm & keep_below));
+  // Case decision
+  logic [BANK_W-1:0] grow_bank;
+  logic [BANK_W-1:0] keep_bank;
 
   // Bank of the changed child array. Bank 0 means the root entry owns it.
-  assign grow_bank  = last_any_s2 ? {1'b0, last_s2} + 1'b1 : '0;
-  assign keep_bank  = keep_any_s2 ? {1'b0, keep_s2} + 1'b1 : '0;
+  assign grow_bank = last_any_q ? {1'b0, last_level_q} + 1'b1 : '0;
+  assign keep_bank = keep_any_q ? {1'b0, keep_level_q} + 1'b1 : '0;
 
-  logic                                             early_n;
-  status_e                                          status_n;
-  logic        [ ALLOC_BANKS-1:0]                   alloc_need_n;
-  logic        [ ALLOC_BANKS-1:0][ALLOC_SIZE_W-1:0] alloc_size_n;
-  logic        [ ALLOC_BANKS-1:0]                   free_need_n;
-  logic        [ ALLOC_BANKS-1:0][ ALLOC_PTR_W-1:0] free_ptr_n;
-  logic        [ ALLOC_BANKS-1:0][ALLOC_SIZE_W-1:0] free_size_n;
-  logic        [ ALLOC_BANKS-1:0]                   free_refill_n;
-  logic                                             copy_en_n;
-  logic                                             copy_res_n;
-  logic        [     LEVEL_W-1:0]                   copy_level_n;
-  logic                                             copy_insert_n;
-  logic        [ ALLOC_PTR_W-1:0]                   copy_old_ptr_n;
-  logic        [ALLOC_SIZE_W-1:0]                   copy_old_size_n;
-  logic        [ALLOC_SIZE_W-1:0]                   copy_rank_n;
-  logic        [  NUM_LEVELS-1:0]                   grow_single_n;
-  logic                                             grow_res_n;
-  logic                                             commit_root_n;
-  logic        [     LEVEL_W-1:0]                   commit_level_n;
-  logic        [  NODE_PTR_W-1:0]                   commit_addr_n;
-  node_word_t                                       commit_node_n;
-  root_entry_t                                      commit_root_word_n;
-  logic                                             fill_child_n;
-  logic                                             fill_res_n;
-  logic        [ALLOC_BANK_W-1:0]                   fill_bank_n;
+  typedef struct packed {
+    logic                    early;
+    status_e                 status;
+    logic [ALLOC_BANKS-1:0]  alloc_need;
+    logic [ALLOC_BANKS-1:0]  free_need;
+    logic                    old_free;
+    logic                    refill;
+    logic                    copy_en;
+    logic                    copy_res;
+    logic [BANK_W-1:0]       copy_bank;
+    logic [ALLOC_PTR_W-1:0]  copy_old_ptr;
+    logic [ALLOC_SIZE_W-1:0] copy_old_size;
+    logic [ALLOC_SIZE_W-1:0] copy_rank;
+    logic [NUM_LEVELS-1:0]   grow_single;
+    logic                    grow_res;
+    logic                    commit_root;
+    logic                    commit_keep;
+    logic                    ibm_set;
+    logic                    ibm_clear;
+    logic                    ebm_set;
+    logic                    ebm_clear;
+    logic                    child_clear;
+    logic                    res_clear;
+    logic                    def_write;
+    logic                    node_set;
+    logic                    node_clear;
+    logic                    fill_child;
+    logic                    fill_res;
+  } decision_t;
+
+  decision_t decision;
+  decision_t decision_q;
 
   always_comb begin
-    early_n            = 1'b0;
-    status_n           = STATUS_OK;
-    alloc_need_n       = '0;
-    alloc_size_n       = '0;
-    free_need_n        = '0;
-    free_ptr_n         = '0;
-    free_size_n        = '0;
-    free_refill_n      = '0;
-    copy_en_n          = 1'b0;
-    copy_res_n         = 1'b0;
-    copy_level_n       = '0;
-    copy_insert_n      = ~cmd_del;
-    copy_old_ptr_n     = '0;
-    copy_old_size_n    = '0;
-    copy_rank_n        = '0;
-    grow_single_n      = '0;
-    grow_res_n         = 1'b0;
-    commit_root_n      = 1'b0;
-    commit_level_n     = target_s2;
-    commit_addr_n      = last_addr_s2;
-    commit_node_n      = last_word_s2;
-    commit_root_word_n = root_q;
-    fill_child_n       = 1'b0;
-    fill_res_n         = 1'b0;
-    fill_bank_n        = ALLOC_BANK_W'(RES_BANK);
+    decision        = '0;
+    decision.status = STATUS_OK;
 
     if (zero_len_s2) begin
       // Default route in the root entry
-      commit_root_n = 1'b1;
+      decision.commit_root = 1'b1;
+      decision.def_write   = 1'b1;
       if (!cmd_del && root_q.def_valid) begin
-        early_n  = 1'b1;
-        status_n = STATUS_DUPLICATE;
+        decision.early  = 1'b1;
+        decision.status = STATUS_DUPLICATE;
       end else if (cmd_del && !root_q.def_valid) begin
-        early_n  = 1'b1;
-        status_n = STATUS_NOT_FOUND;
+        decision.early  = 1'b1;
+        decision.status = STATUS_NOT_FOUND;
       end
-      commit_root_word_n.def_valid = ~cmd_del;
-      commit_root_word_n.def_nh    = cmd_del ? '0 : cmd_nh;
 
-    end else if (!cmd_del && prefix_hit) begin
-      early_n  = 1'b1;
-      status_n = STATUS_DUPLICATE;
+    end else if (!cmd_del && prefix_hit_s2) begin
+      decision.early  = 1'b1;
+      decision.status = STATUS_DUPLICATE;
 
     end else if (!cmd_del && target_exists_s2) begin
       // Add into an existing node
-      alloc_need_n[RES_BANK] = 1'b1;
-      alloc_size_n[RES_BANK] = res_count + 1'b1;
-      free_need_n[RES_BANK]  = res_count != '0;
-      free_ptr_n[RES_BANK]   = ALLOC_PTR_W'(last_word_s2.res_ptr);
-      free_size_n[RES_BANK]  = res_count;
-      copy_en_n              = 1'b1;
-      copy_res_n             = 1'b1;
-      copy_old_ptr_n         = ALLOC_PTR_W'(last_word_s2.res_ptr);
-      copy_old_size_n        = res_count;
-      copy_rank_n            = res_rank;
-      commit_node_n.ibm      = last_word_s2.ibm | pos_bit;
-      fill_res_n             = 1'b1;
+      decision.alloc_need[RES_BANK] = 1'b1;
+      decision.free_need[RES_BANK]  = res_count_s2 != '0;
+      decision.old_free             = 1'b1;
+      decision.copy_en              = 1'b1;
+      decision.copy_res             = 1'b1;
+      decision.copy_bank            = BANK_W'(RES_BANK);
+      decision.copy_old_ptr         = ALLOC_PTR_W'(last_word_q.res_ptr);
+      decision.copy_old_size        = res_count_s2;
+      decision.copy_rank            = res_rank_s2;
+      decision.ibm_set              = 1'b1;
+      decision.fill_res             = 1'b1;
 
     end else if (!cmd_del) begin
       // Add below the last node
-      alloc_need_n[grow_bank] = 1'b1;
-      alloc_size_n[grow_bank] = last_any_s2 ? last_count + 1'b1 : ALLOC_SIZE_W'(1);
+      decision.alloc_need[grow_bank] = 1'b1;
       for (int i = 0; i < NUM_LEVELS; i++) begin
         if (BANK_W'(i) > grow_bank && LEVEL_W'(i) <= target_s2) begin
-          alloc_need_n[i]  = 1'b1;
-          alloc_size_n[i]  = ALLOC_SIZE_W'(1);
-          grow_single_n[i] = 1'b1;
+          decision.alloc_need[i]  = 1'b1;
+          decision.grow_single[i] = 1'b1;
         end
       end
-      alloc_need_n[RES_BANK] = 1'b1;
-      alloc_size_n[RES_BANK] = ALLOC_SIZE_W'(1);
-      grow_res_n             = 1'b1;
-      fill_child_n           = 1'b1;
-      fill_bank_n            = ALLOC_BANK_W'(grow_bank);
-      if (last_any_s2) begin
-        copy_en_n              = 1'b1;
-        copy_level_n           = grow_bank[LEVEL_W-1:0];
-        copy_old_ptr_n         = ALLOC_PTR_W'(last_word_s2.child_ptr);
-        copy_old_size_n        = last_count;
-        copy_rank_n            = last_rank;
-        free_need_n[grow_bank] = last_count != '0;
-        free_ptr_n[grow_bank]  = ALLOC_PTR_W'(last_word_s2.child_ptr);
-        free_size_n[grow_bank] = last_count;
-        commit_level_n         = last_s2;
-        commit_addr_n          = last_addr_s2;
-        commit_node_n          = last_word_s2;
-        commit_node_n.ebm      = last_word_s2.ebm | last_bit;
+      decision.alloc_need[RES_BANK] = 1'b1;
+      decision.grow_res             = 1'b1;
+      decision.fill_child           = 1'b1;
+      decision.copy_bank            = grow_bank;
+      if (last_any_q) begin
+        decision.copy_en              = 1'b1;
+        decision.copy_old_ptr         = ALLOC_PTR_W'(last_word_q.child_ptr);
+        decision.copy_old_size        = last_count_s2;
+        decision.copy_rank            = last_rank_s2;
+        decision.free_need[grow_bank] = last_count_s2 != '0;
+        decision.old_free             = 1'b1;
+        decision.ebm_set              = 1'b1;
       end else begin
         // New level-0 node under the root
-        grow_single_n[0]              = 1'b1;
-        commit_root_n                 = 1'b1;
-        commit_root_word_n.node_valid = 1'b1;
+        decision.grow_single[0] = 1'b1;
+        decision.commit_root    = 1'b1;
+        decision.node_set       = 1'b1;
       end
 
-    end else if (!prefix_hit) begin
-      early_n  = 1'b1;
-      status_n = STATUS_NOT_FOUND;
+    end else if (!prefix_hit_s2) begin
+      decision.early  = 1'b1;
+      decision.status = STATUS_NOT_FOUND;
 
-    end else if (node_keeps) begin
+    end else if (node_keeps_s2) begin
       // Delete, node stays
-      alloc_need_n[RES_BANK]  = res_count != ALLOC_SIZE_W'(1);
-      alloc_size_n[RES_BANK]  = res_count - 1'b1;
-      free_need_n[RES_BANK]   = 1'b1;
-      free_ptr_n[RES_BANK]    = ALLOC_PTR_W'(last_word_s2.res_ptr);
-      free_size_n[RES_BANK]   = res_count;
-      free_refill_n[RES_BANK] = res_count != ALLOC_SIZE_W'(1);
-      copy_en_n               = res_count != ALLOC_SIZE_W'(1);
-      copy_res_n              = 1'b1;
-      copy_old_ptr_n          = ALLOC_PTR_W'(last_word_s2.res_ptr);
-      copy_old_size_n         = res_count;
-      copy_rank_n             = res_rank;
-      commit_node_n.ibm       = last_word_s2.ibm & ~pos_bit;
-      commit_node_n.res_ptr   = '0;
-      fill_res_n              = res_count != ALLOC_SIZE_W'(1);
+      decision.alloc_need[RES_BANK] = res_count_s2 != ALLOC_SIZE_W'(1);
+      decision.free_need[RES_BANK]  = 1'b1;
+      decision.old_free             = 1'b1;
+      decision.refill               = res_count_s2 != ALLOC_SIZE_W'(1);
+      decision.copy_en              = res_count_s2 != ALLOC_SIZE_W'(1);
+      decision.copy_res             = 1'b1;
+      decision.copy_bank            = BANK_W'(RES_BANK);
+      decision.copy_old_ptr         = ALLOC_PTR_W'(last_word_q.res_ptr);
+      decision.copy_old_size        = res_count_s2;
+      decision.copy_rank            = res_rank_s2;
+      decision.ibm_clear            = 1'b1;
+      decision.res_clear            = 1'b1;
+      decision.fill_res             = res_count_s2 != ALLOC_SIZE_W'(1);
 
     end else begin
-      // Delete with collapse
-      free_need_n[RES_BANK] = 1'b1;
-      free_ptr_n[RES_BANK]  = ALLOC_PTR_W'(last_word_s2.res_ptr);
-      free_size_n[RES_BANK] = ALLOC_SIZE_W'(1);
+      // Delete with collapse. Every removed node below the survivor was an
+      // only child, so its array is the one word at its path address.
+      decision.free_need[RES_BANK] = 1'b1;
       for (int i = 0; i < NUM_LEVELS - 1; i++) begin
         if (removed_s2[i] && LEVEL_W'(i) < target_s2) begin
-          free_need_n[i+1] = 1'b1;
-          free_ptr_n[i+1]  = ALLOC_PTR_W'(path_word_q[i].child_ptr);
-          free_size_n[i+1] = ALLOC_SIZE_W'(1);
+          decision.free_need[i+1] = 1'b1;
         end
       end
-      if (keep_any_s2) begin
-        alloc_need_n[keep_bank]  = keep_count != ALLOC_SIZE_W'(1);
-        alloc_size_n[keep_bank]  = keep_count - 1'b1;
-        free_need_n[keep_bank]   = 1'b1;
-        free_ptr_n[keep_bank]    = ALLOC_PTR_W'(keep_word_s2.child_ptr);
-        free_size_n[keep_bank]   = keep_count;
-        free_refill_n[keep_bank] = keep_count != ALLOC_SIZE_W'(1);
-        copy_en_n                = keep_count != ALLOC_SIZE_W'(1);
-        copy_level_n             = keep_bank[LEVEL_W-1:0];
-        copy_old_ptr_n           = ALLOC_PTR_W'(keep_word_s2.child_ptr);
-        copy_old_size_n          = keep_count;
-        copy_rank_n              = keep_rank;
-        commit_level_n           = keep_s2;
-        commit_addr_n            = keep_addr_s2;
-        commit_node_n            = keep_word_s2;
-        commit_node_n.ebm        = keep_word_s2.ebm & ~keep_bit;
-        fill_child_n             = keep_count != ALLOC_SIZE_W'(1);
-        fill_bank_n              = ALLOC_BANK_W'(keep_bank);
-        if (keep_count == ALLOC_SIZE_W'(1)) begin
-          commit_node_n.child_ptr = '0;
-        end
+      decision.copy_bank = keep_bank;
+      if (keep_any_q) begin
+        decision.alloc_need[keep_bank] = keep_count_s2 != ALLOC_SIZE_W'(1);
+        decision.free_need[keep_bank]  = 1'b1;
+        decision.old_free              = 1'b1;
+        decision.refill                = keep_count_s2 != ALLOC_SIZE_W'(1);
+        decision.copy_en               = keep_count_s2 != ALLOC_SIZE_W'(1);
+        decision.copy_old_ptr          = ALLOC_PTR_W'(keep_word_q.child_ptr);
+        decision.copy_old_size         = keep_count_s2;
+        decision.copy_rank             = keep_rank_s2;
+        decision.commit_keep           = 1'b1;
+        decision.ebm_clear             = 1'b1;
+        decision.fill_child            = keep_count_s2 != ALLOC_SIZE_W'(1);
+        decision.child_clear           = keep_count_s2 == ALLOC_SIZE_W'(1);
       end else begin
-        free_need_n[0]                = 1'b1;
-        free_ptr_n[0]                 = ALLOC_PTR_W'(root_q.node_ptr);
-        free_size_n[0]                = ALLOC_SIZE_W'(1);
-        commit_root_n                 = 1'b1;
-        commit_root_word_n.node_valid = 1'b0;
-        commit_root_word_n.node_ptr   = '0;
+        decision.free_need[0] = 1'b1;
+        decision.commit_root  = 1'b1;
+        decision.node_clear   = 1'b1;
       end
+    end
+
+    if (decision.early) begin
+      decision.alloc_need  = '0;
+      decision.free_need   = '0;
+      decision.copy_en     = 1'b0;
+      decision.grow_single = '0;
+      decision.grow_res    = 1'b0;
     end
   end
 
@@ -447,35 +389,102 @@ module brl_lpm_plan
     end
   end
 
+  logic [LEVEL_W-1:0] target_q;
+  logic [        4:0] pos_q;
+  logic [        3:0] last_nibble_q;
+  logic [        3:0] keep_nibble_q;
+
   always_ff @(posedge clk) begin
     if (valid_s2) begin
-      plan_early            <= early_n;
-      plan_status           <= status_n;
-      plan_alloc_need       <= early_n ? '0 : alloc_need_n;
-      plan_alloc_size       <= alloc_size_n;
-      plan_free_need        <= early_n ? '0 : free_need_n;
-      plan_free_ptr         <= free_ptr_n;
-      plan_free_size        <= free_size_n;
-      plan_free_refill      <= free_refill_n;
-      plan_copy_en          <= copy_en_n && !early_n;
-      plan_copy_res         <= copy_res_n;
-      plan_copy_level       <= copy_level_n;
-      plan_copy_insert      <= copy_insert_n;
-      plan_copy_old_ptr     <= copy_old_ptr_n;
-      plan_copy_old_size    <= copy_old_size_n;
-      plan_copy_rank        <= copy_rank_n;
-      plan_grow_single      <= early_n ? '0 : grow_single_n;
-      plan_grow_res         <= grow_res_n && !early_n;
-      plan_target_level     <= target_s2;
-      plan_target_pos       <= pos_s2;
-      plan_commit_root      <= commit_root_n;
-      plan_commit_level     <= commit_level_n;
-      plan_commit_addr      <= commit_addr_n;
-      plan_commit_node      <= commit_node_n;
-      plan_commit_root_word <= commit_root_word_n;
-      plan_fill_child       <= fill_child_n;
-      plan_fill_res         <= fill_res_n;
-      plan_fill_bank        <= fill_bank_n;
+      decision_q    <= decision;
+      target_q      <= target_s2;
+      pos_q         <= pos_s2;
+      last_nibble_q <= last_nibble_s2;
+      keep_nibble_q <= keep_nibble_s2;
+    end
+  end
+
+  // Plan outputs
+  logic new_size_up;
+
+  assign new_size_up = !cmd_del;
+
+  assign plan_early = decision_q.early;
+  assign plan_status = decision_q.status;
+  assign plan_alloc_need = decision_q.alloc_need;
+  assign plan_free_need = decision_q.free_need;
+  assign plan_copy_en = decision_q.copy_en;
+  assign plan_copy_res = decision_q.copy_res;
+  assign plan_copy_level = decision_q.copy_bank[LEVEL_W-1:0];
+  assign plan_copy_bank = ALLOC_BANK_W'(decision_q.copy_bank);
+  assign plan_copy_old_ptr = decision_q.copy_old_ptr;
+  assign plan_copy_new_size = new_size_up ? decision_q.copy_old_size + 1'b1 :
+      decision_q.copy_old_size - 1'b1;
+  assign plan_copy_rank = decision_q.copy_rank;
+  assign plan_grow_single = decision_q.grow_single;
+  assign plan_grow_res = decision_q.grow_res;
+  assign plan_target_level = target_q;
+  assign plan_target_pos = pos_q;
+  assign plan_commit_root = decision_q.commit_root;
+  assign plan_commit_level = decision_q.commit_keep ? keep_level_q : last_level_q;
+  assign plan_commit_addr = decision_q.commit_keep ? keep_addr_q : last_addr_q;
+  assign plan_fill_child = decision_q.fill_child;
+  assign plan_fill_res = decision_q.fill_res;
+
+  // Free of one bank. Only the copied array has a size other than one.
+  always_comb begin
+    plan_free_size   = ALLOC_SIZE_W'(1);
+    plan_free_refill = 1'b0;
+    if (decision_q.old_free && free_bank == plan_copy_bank) begin
+      plan_free_ptr    = decision_q.copy_old_ptr;
+      plan_free_size   = decision_q.copy_old_size;
+      plan_free_refill = decision_q.refill;
+    end else if (free_bank == ALLOC_BANK_W'(RES_BANK)) begin
+      plan_free_ptr = ALLOC_PTR_W'(last_word_q.res_ptr);
+    end else begin
+      plan_free_ptr = ALLOC_PTR_W'(path_addr_q[free_bank[LEVEL_W-1:0]]);
+    end
+  end
+
+  // Commit word
+  logic [IBM_W-1:0] commit_pos_bit;
+  logic [EBM_W-1:0] commit_nibble_bit;
+
+  assign commit_pos_bit    = IBM_W'(1) << pos_q;
+  assign commit_nibble_bit = EBM_W'(1) << (decision_q.commit_keep ? keep_nibble_q : last_nibble_q);
+
+  always_comb begin
+    plan_commit_node = decision_q.commit_keep ? keep_word_q : last_word_q;
+    if (decision_q.ibm_set) begin
+      plan_commit_node.ibm = plan_commit_node.ibm | commit_pos_bit;
+    end
+    if (decision_q.ibm_clear) begin
+      plan_commit_node.ibm = plan_commit_node.ibm & ~commit_pos_bit;
+    end
+    if (decision_q.ebm_set) begin
+      plan_commit_node.ebm = plan_commit_node.ebm | commit_nibble_bit;
+    end
+    if (decision_q.ebm_clear) begin
+      plan_commit_node.ebm = plan_commit_node.ebm & ~commit_nibble_bit;
+    end
+    if (decision_q.child_clear) begin
+      plan_commit_node.child_ptr = '0;
+    end
+    if (decision_q.res_clear) begin
+      plan_commit_node.res_ptr = '0;
+    end
+
+    plan_commit_root_word = root_q;
+    if (decision_q.def_write) begin
+      plan_commit_root_word.def_valid = !cmd_del;
+      plan_commit_root_word.def_nh    = cmd_del ? '0 : cmd_nh;
+    end
+    if (decision_q.node_set) begin
+      plan_commit_root_word.node_valid = 1'b1;
+    end
+    if (decision_q.node_clear) begin
+      plan_commit_root_word.node_valid = 1'b0;
+      plan_commit_root_word.node_ptr   = '0;
     end
   end
 

@@ -100,36 +100,35 @@ module brl_lpm_upd
   endfunction
 
   // Planner
-  logic                                             walk_start;
-  logic                                             plan_start;
-  logic                                             plan_done;
-  logic                                             plan_early;
-  status_e                                          plan_status;
-  logic        [ ALLOC_BANKS-1:0]                   plan_alloc_need;
-  logic        [ ALLOC_BANKS-1:0][ALLOC_SIZE_W-1:0] plan_alloc_size;
-  logic        [ ALLOC_BANKS-1:0]                   plan_free_need;
-  logic        [ ALLOC_BANKS-1:0][ ALLOC_PTR_W-1:0] plan_free_ptr;
-  logic        [ ALLOC_BANKS-1:0][ALLOC_SIZE_W-1:0] plan_free_size;
-  logic        [ ALLOC_BANKS-1:0]                   plan_free_refill;
-  logic                                             plan_copy_en;
-  logic                                             plan_copy_res;
-  logic        [             3:0]                   plan_copy_level;
-  logic                                             plan_copy_insert;
-  logic        [ ALLOC_PTR_W-1:0]                   plan_copy_old_ptr;
-  logic        [ALLOC_SIZE_W-1:0]                   plan_copy_old_size;
-  logic        [ALLOC_SIZE_W-1:0]                   plan_copy_rank;
-  logic        [  NUM_LEVELS-1:0]                   plan_grow_single;
-  logic                                             plan_grow_res;
-  logic        [             3:0]                   plan_target_level;
-  logic        [             4:0]                   plan_target_pos;
-  logic                                             plan_commit_root;
-  logic        [             3:0]                   plan_commit_level;
-  logic        [  NODE_PTR_W-1:0]                   plan_commit_addr;
-  node_word_t                                       plan_commit_node;
-  root_entry_t                                      plan_commit_root_word;
-  logic                                             plan_fill_child;
-  logic                                             plan_fill_res;
-  logic        [ALLOC_BANK_W-1:0]                   plan_fill_bank;
+  logic                           walk_start;
+  logic                           plan_start;
+  logic                           plan_done;
+  logic                           plan_early;
+  status_e                        plan_status;
+  logic        [ ALLOC_BANKS-1:0] plan_alloc_need;
+  logic        [ ALLOC_BANKS-1:0] plan_free_need;
+  logic        [ALLOC_BANK_W-1:0] free_bank;
+  logic        [ ALLOC_PTR_W-1:0] plan_free_ptr;
+  logic        [ALLOC_SIZE_W-1:0] plan_free_size;
+  logic                           plan_free_refill;
+  logic                           plan_copy_en;
+  logic                           plan_copy_res;
+  logic        [             3:0] plan_copy_level;
+  logic        [ALLOC_BANK_W-1:0] plan_copy_bank;
+  logic        [ ALLOC_PTR_W-1:0] plan_copy_old_ptr;
+  logic        [ALLOC_SIZE_W-1:0] plan_copy_new_size;
+  logic        [ALLOC_SIZE_W-1:0] plan_copy_rank;
+  logic        [  NUM_LEVELS-1:0] plan_grow_single;
+  logic                           plan_grow_res;
+  logic        [             3:0] plan_target_level;
+  logic        [             4:0] plan_target_pos;
+  logic                           plan_commit_root;
+  logic        [             3:0] plan_commit_level;
+  logic        [  NODE_PTR_W-1:0] plan_commit_addr;
+  node_word_t                     plan_commit_node;
+  root_entry_t                    plan_commit_root_word;
+  logic                           plan_fill_child;
+  logic                           plan_fill_res;
 
   assign walk_start = (state_q == ST_IDLE) && cmd_lpmupd_valid && lpmupd_cmd_ready;
   assign plan_start = (state_q == ST_WALK_WAIT) && pipe_lpmupd_walk_done && !host_cmd;
@@ -151,17 +150,17 @@ module brl_lpm_upd
       .plan_early                 (plan_early),
       .plan_status                (plan_status),
       .plan_alloc_need            (plan_alloc_need),
-      .plan_alloc_size            (plan_alloc_size),
       .plan_free_need             (plan_free_need),
+      .free_bank                  (free_bank),
       .plan_free_ptr              (plan_free_ptr),
       .plan_free_size             (plan_free_size),
       .plan_free_refill           (plan_free_refill),
       .plan_copy_en               (plan_copy_en),
       .plan_copy_res              (plan_copy_res),
       .plan_copy_level            (plan_copy_level),
-      .plan_copy_insert           (plan_copy_insert),
+      .plan_copy_bank             (plan_copy_bank),
       .plan_copy_old_ptr          (plan_copy_old_ptr),
-      .plan_copy_old_size         (plan_copy_old_size),
+      .plan_copy_new_size         (plan_copy_new_size),
       .plan_copy_rank             (plan_copy_rank),
       .plan_grow_single           (plan_grow_single),
       .plan_grow_res              (plan_grow_res),
@@ -173,9 +172,15 @@ module brl_lpm_upd
       .plan_commit_node           (plan_commit_node),
       .plan_commit_root_word      (plan_commit_root_word),
       .plan_fill_child            (plan_fill_child),
-      .plan_fill_res              (plan_fill_res),
-      .plan_fill_bank             (plan_fill_bank)
+      .plan_fill_res              (plan_fill_res)
   );
+
+  // Array sizes. Only the copied array has a size other than one.
+  function automatic logic [ALLOC_SIZE_W-1:0] array_size(
+      input logic [ALLOC_BANK_W-1:0] bank, input logic [ALLOC_BANK_W-1:0] copy_bank,
+      input logic copy_en, input logic [ALLOC_SIZE_W-1:0] copy_size);
+    return (copy_en && bank == copy_bank) ? copy_size : ALLOC_SIZE_W'(1);
+  endfunction
 
   // Reservations
   logic       [ ALLOC_BANKS-1:0]                  resv_pending_q;
@@ -223,7 +228,7 @@ module brl_lpm_upd
       resv_issued_q <= issued_n;
 
       if (state_q == ST_PLAN && plan_done) begin
-        resv_pending_q <= plan_alloc_need;
+        resv_pending_q <= plan_early ? '0 : plan_alloc_need;
         resv_ok_q      <= '0;
         resv_fail_q    <= 1'b0;
       end else begin
@@ -239,9 +244,11 @@ module brl_lpm_upd
       end
 
       if (alloc_load) begin
-        alloc_valid_q          <= 1'b1;
-        alloc_req_q.bank       <= alloc_bank;
-        alloc_req_q.size       <= plan_alloc_size[alloc_bank];
+        alloc_valid_q <= 1'b1;
+        alloc_req_q.bank <= alloc_bank;
+        alloc_req_q.size <= array_size(
+            alloc_bank, plan_copy_bank, plan_copy_en, plan_copy_new_size
+        );
         alloc_req_q.for_delete <= cmd_q.del;
       end else if (alloc_lpmupd_req_ready) begin
         alloc_valid_q <= 1'b0;
@@ -255,39 +262,42 @@ module brl_lpm_upd
     end
   end
 
-  // Words of a new path, built from the reserved pointers
-  node_word_t [NUM_LEVELS-1:0] grow_word;
+  // Word of a new node at one level, built from the reserved pointers
+  function automatic node_word_t grow_word(input int level);
+    node_word_t word;
+    word = '0;
+    if (4'(level) == plan_target_level) begin
+      word.ibm[plan_target_pos] = 1'b1;
+      word.res_ptr              = RES_SLOT_W'(ptr_q[RES_BANK]);
+    end else begin
+      word.ebm[addr_nibble(cmd_q.pfx, level)] = 1'b1;
+      word.child_ptr = NODE_PTR_W'(ptr_q[(level+1)%NUM_LEVELS]);
+    end
+    return word;
+  endfunction
+
+  node_word_t copy_insert_node;
 
   always_comb begin
+    copy_insert_node = '0;
     for (int level = 0; level < NUM_LEVELS; level++) begin
-      grow_word[level] = '0;
-      if (4'(level) == plan_target_level) begin
-        grow_word[level].ibm[plan_target_pos] = 1'b1;
-        grow_word[level].res_ptr              = RES_SLOT_W'(ptr_q[RES_BANK]);
-      end else begin
-        grow_word[level].ebm[addr_nibble(cmd_q.pfx, level)] = 1'b1;
-        grow_word[level].child_ptr = NODE_PTR_W'(ptr_q[(level+1)%NUM_LEVELS]);
+      if (plan_copy_level == 4'(level)) begin
+        copy_insert_node = grow_word(level);
       end
     end
   end
 
   // Array copy
-  logic                         copy_start;
-  logic                         copy_go;
-  logic                         copy_cancel;
-  logic                         copy_idle;
-  logic                         copy_node_valid;
-  node_acc_t                    copy_node;
-  logic                         copy_node_grant;
-  logic                         copy_res_valid;
-  res_acc_t                     copy_res_acc;
-  logic                         copy_res_grant;
-  logic      [ALLOC_BANK_W-1:0] copy_bank;
+  logic      copy_start;
+  logic      copy_busy;
+  logic      copy_node_valid;
+  node_acc_t copy_node;
+  logic      copy_node_grant;
+  logic      copy_res_valid;
+  res_acc_t  copy_res_acc;
+  logic      copy_res_grant;
 
-  assign copy_start  = (state_q == ST_PLAN) && plan_done && !plan_early && plan_copy_en;
-  assign copy_go     = state_q == ST_WRITE;
-  assign copy_cancel = state_q == ST_UNDO;
-  assign copy_bank   = plan_copy_res ? ALLOC_BANK_W'(RES_BANK) : ALLOC_BANK_W'(plan_copy_level);
+  assign copy_start = (state_q == ST_RESERVE) && resv_settled && !resv_fail_q && plan_copy_en;
 
   brl_lpm_copy u_copy (
       .clk                (clk),
@@ -295,16 +305,14 @@ module brl_lpm_upd
       .copy_start         (copy_start),
       .copy_res           (plan_copy_res),
       .copy_level         (plan_copy_level),
-      .copy_insert        (plan_copy_insert),
+      .copy_insert        (!cmd_q.del),
       .copy_old_ptr       (plan_copy_old_ptr),
-      .copy_old_size      (plan_copy_old_size),
+      .copy_new_ptr       (ptr_q[plan_copy_bank]),
+      .copy_new_size      (plan_copy_new_size),
       .copy_rank          (plan_copy_rank),
-      .copy_go            (copy_go),
-      .copy_cancel        (copy_cancel),
-      .copy_new_ptr       (ptr_q[copy_bank]),
-      .copy_insert_node   (grow_word[plan_copy_level]),
+      .copy_insert_node   (copy_insert_node),
       .copy_insert_nh     (cmd_q.nh),
-      .copy_idle          (copy_idle),
+      .copy_busy          (copy_busy),
       .copy_node_valid    (copy_node_valid),
       .copy_node          (copy_node),
       .copy_node_grant    (copy_node_grant),
@@ -347,39 +355,36 @@ module brl_lpm_upd
   logic        [NUM_LEVELS-1:0] single_pend_q;
   logic                         res_single_pend_q;
 
-  // Commit word
+  // Commit word, with the new pointers filled in
   logic                         commit_valid_q;
   node_word_t                   commit_node;
   root_entry_t                  commit_root_word;
-
-  node_word_t                   commit_node_q;
-  root_entry_t                  commit_root_word_q;
+  node_word_t                   commit_word_q;
 
   always_comb begin
     commit_node      = plan_commit_node;
     commit_root_word = plan_commit_root_word;
     if (plan_fill_child) begin
-      commit_node.child_ptr     = NODE_PTR_W'(ptr_q[plan_fill_bank]);
-      commit_root_word.node_ptr = NODE_PTR_W'(ptr_q[plan_fill_bank]);
+      commit_node.child_ptr     = NODE_PTR_W'(ptr_q[plan_copy_bank]);
+      commit_root_word.node_ptr = NODE_PTR_W'(ptr_q[plan_copy_bank]);
     end
     if (plan_fill_res) begin
       commit_node.res_ptr = RES_SLOT_W'(ptr_q[RES_BANK]);
     end
   end
 
+  // The root word shares the commit register with the node word
   always_ff @(posedge clk) begin
     if (state_q == ST_WRITE) begin
-      commit_node_q      <= commit_node;
-      commit_root_word_q <= commit_root_word;
+      commit_word_q <= plan_commit_root ? node_word_t'(commit_root_word) : commit_node;
     end
   end
 
   // Frees
-  logic        [ ALLOC_BANKS-1:0] free_pend_q;
-  logic                           free_valid_q;
-  alloc_free_t                    free_q;
-  logic                           free_load;
-  logic        [ALLOC_BANK_W-1:0] free_bank;
+  logic        [ALLOC_BANKS-1:0] free_pend_q;
+  logic                          free_valid_q;
+  alloc_free_t                   free_q;
+  logic                          free_load;
 
   assign free_bank = lowest_bank(free_pend_q);
   assign free_load = (state_q == ST_FREE || state_q == ST_UNDO) && (free_pend_q != '0) &&
@@ -419,15 +424,26 @@ module brl_lpm_upd
     end
   end
 
-  // Bank ports
-  logic [NUM_LEVELS-1:0] copy_node_sel;
-  logic [NUM_LEVELS-1:0] single_sel;
-  logic [NUM_LEVELS-1:0] commit_node_sel;
-  logic                  commit_root_sel;
-  logic                  single_res_sel;
-  logic                  commit_grant;
+  // Bank ports. The copy and the commit never overlap, so they share one
+  // access that every level sees, and a level's own new node overrides it.
+  node_acc_t                  shared_node;
+  logic      [NUM_LEVELS-1:0] copy_node_sel;
+  logic      [NUM_LEVELS-1:0] single_sel;
+  logic      [NUM_LEVELS-1:0] commit_node_sel;
+  logic                       commit_root_sel;
+  logic                       single_res_sel;
+  logic                       commit_grant;
 
   always_comb begin
+    if (copy_busy) begin
+      shared_node = copy_node;
+    end else begin
+      shared_node       = '0;
+      shared_node.we    = 1'b1;
+      shared_node.addr  = plan_commit_addr;
+      shared_node.wdata = commit_word_q;
+    end
+
     for (int level = 0; level < NUM_LEVELS; level++) begin
       copy_node_sel[level] = copy_node_valid && (plan_copy_level == 4'(level));
       single_sel[level] = single_pend_q[level] && !copy_node_sel[level];
@@ -436,19 +452,14 @@ module brl_lpm_upd
 
       lpmupd_arb_node_valid[level] = copy_node_sel[level] || single_sel[level] ||
           commit_node_sel[level];
-      if (copy_node_sel[level]) begin
-        lpmupd_arb_node[level] = copy_node;
-      end else if (single_sel[level]) begin
+      if (single_sel[level]) begin
         lpmupd_arb_node[level].we    = 1'b1;
         lpmupd_arb_node[level].addr  = NODE_PTR_W'(ptr_q[level]);
-        lpmupd_arb_node[level].wdata = grow_word[level];
+        lpmupd_arb_node[level].wdata = grow_word(level);
       end else begin
-        lpmupd_arb_node[level].we    = 1'b1;
-        lpmupd_arb_node[level].addr  = plan_commit_addr;
-        lpmupd_arb_node[level].wdata = commit_node_q;
+        lpmupd_arb_node[level] = shared_node;
       end
     end
-    copy_node_grant      = (arb_lpmupd_node_grant & copy_node_sel) != '0;
 
     single_res_sel       = res_single_pend_q && !copy_res_valid;
     lpmupd_arb_res_valid = copy_res_valid || single_res_sel;
@@ -460,16 +471,14 @@ module brl_lpm_upd
       lpmupd_arb_res.wdata   = {RES_LANES{cmd_q.nh}};
       lpmupd_arb_res.lane_we = RES_LANES'(1) << ptr_q[RES_BANK][1:0];
     end
-    copy_res_grant = arb_lpmupd_res_grant && copy_res_valid;
 
     commit_root_sel = commit_valid_q && plan_commit_root;
     lpmupd_arb_root_valid = init_root_valid || commit_root_sel;
     lpmupd_arb_root.we = 1'b1;
     lpmupd_arb_root.addr = init_root_valid ? init_root_addr_q : {cmd_q.vrf[ROOT_AW-2:0], cmd_q.fam};
-    lpmupd_arb_root.wdata = init_root_valid ? '0 : commit_root_word_q;
+    lpmupd_arb_root.wdata = init_root_valid ? '0 :
+        root_entry_t'(commit_word_q[$bits(root_entry_t)-1:0]);
 
-    commit_grant = commit_root_sel ? arb_lpmupd_root_grant :
-        ((arb_lpmupd_node_grant & commit_node_sel) != '0);
 
     for (int way = 0; way < HOST_WAYS; way++) begin
       lpmupd_arb_host_valid[way] = init_host_valid[way] || host_valid[way];
@@ -481,13 +490,19 @@ module brl_lpm_upd
         lpmupd_arb_host[way] = host_acc[way];
       end
     end
-    host_grant = arb_lpmupd_host_grant & ~init_host_valid;
   end
+
+  // Grants of the shared requests
+  assign copy_node_grant = (arb_lpmupd_node_grant & copy_node_sel) != '0;
+  assign copy_res_grant = arb_lpmupd_res_grant && copy_res_valid;
+  assign commit_grant = commit_root_sel ? arb_lpmupd_root_grant :
+      ((arb_lpmupd_node_grant & commit_node_sel) != '0);
+  assign host_grant = arb_lpmupd_host_grant & ~init_host_valid;
 
   // Command sequence
   logic write_settled;
 
-  assign write_settled = copy_idle && (single_pend_q == '0) && !res_single_pend_q;
+  assign write_settled = !copy_busy && (single_pend_q == '0) && !res_single_pend_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -518,15 +533,15 @@ module brl_lpm_upd
         free_valid_q           <= 1'b1;
         free_q.bank            <= free_bank;
         if (state_q == ST_UNDO) begin
-          free_q.ptr        <= ptr_q[free_bank];
-          free_q.size       <= plan_alloc_size[free_bank];
+          free_q.ptr <= ptr_q[free_bank];
+          free_q.size <= array_size(free_bank, plan_copy_bank, plan_copy_en, plan_copy_new_size);
           free_q.quarantine <= 1'b0;
-          free_q.refill     <= 1'b0;
+          free_q.refill <= 1'b0;
         end else begin
-          free_q.ptr        <= plan_free_ptr[free_bank];
-          free_q.size       <= plan_free_size[free_bank];
+          free_q.ptr        <= plan_free_ptr;
+          free_q.size       <= plan_free_size;
           free_q.quarantine <= 1'b1;
-          free_q.refill     <= plan_free_refill[free_bank];
+          free_q.refill     <= plan_free_refill;
         end
       end else if (alloc_lpmupd_free_ready) begin
         free_valid_q <= 1'b0;
@@ -573,6 +588,7 @@ module brl_lpm_upd
           end
         end
 
+        // Every array is reserved before anything is written
         ST_RESERVE: begin
           if (resv_settled) begin
             if (resv_fail_q) begin
@@ -603,7 +619,7 @@ module brl_lpm_upd
         end
 
         ST_UNDO: begin
-          if (free_pend_q == '0 && !free_valid_q && copy_idle) begin
+          if (free_pend_q == '0 && !free_valid_q) begin
             status_q <= STATUS_TABLE_FULL;
             state_q  <= ST_DONE;
           end
