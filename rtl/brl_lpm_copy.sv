@@ -42,6 +42,9 @@ module brl_lpm_copy
   localparam int WORD_W = NODE_W > RES_W ? NODE_W : RES_W;
   localparam int REQ_AW = NODE_PTR_W > RES_AW ? NODE_PTR_W : RES_AW;
 
+  // A new lane takes one of the eight window slots or the new next hop
+  localparam int SOURCES = 2 * RES_LANES + 1;
+
   // Old position feeding new position j
   function automatic logic [POS_W-1:0] source_pos(
       input logic [POS_W-1:0] j, input logic [ALLOC_SIZE_W-1:0] rank, input logic insert);
@@ -53,19 +56,17 @@ module brl_lpm_copy
     return j + 1'b1;
   endfunction
 
-  logic                             req_valid_q;
-  logic                             req_we_q;
-  logic [   REQ_AW-1:0]             req_addr_q;
-  logic                             req_grant;
-  logic [  INDEX_W-1:0]             new_index_q;
-  logic [  INDEX_W-1:0]             old_index_q;
-  logic                             node_read_q;
-  logic                             rdata_valid_q;
-  logic [          1:0][WORD_W-1:0] window_q;
-  logic [RES_LANES-1:0]             lane_we_q;
-  logic [RES_LANES-1:0]             lane_new_q;
-  logic [RES_LANES-1:0]             lane_upper_q;
-  logic [RES_LANES-1:0][       1:0] lane_slot_q;
+  logic                              req_valid_q;
+  logic                              req_we_q;
+  logic [   REQ_AW-1:0]              req_addr_q;
+  logic                              req_grant;
+  logic [  INDEX_W-1:0]              new_index_q;
+  logic [  INDEX_W-1:0]              old_index_q;
+  logic                              node_read_q;
+  logic                              rdata_valid_q;
+  logic [          1:0][ WORD_W-1:0] window_q;
+  logic [RES_LANES-1:0]              lane_we_q;
+  logic [RES_LANES-1:0][SOURCES-1:0] lane_source_q;
 
   assign req_grant = req_valid_q && (copy_res ? copy_res_grant : copy_node_grant);
 
@@ -110,10 +111,8 @@ module brl_lpm_copy
   end
 
   // Lanes of the next result word
-  logic [RES_LANES-1:0]      lane_we;
-  logic [RES_LANES-1:0]      lane_new;
-  logic [RES_LANES-1:0]      lane_upper;
-  logic [RES_LANES-1:0][1:0] lane_slot;
+  logic [RES_LANES-1:0]              lane_we;
+  logic [RES_LANES-1:0][SOURCES-1:0] lane_source;
 
   always_comb begin
     for (int lane = 0; lane < RES_LANES; lane++) begin
@@ -122,9 +121,28 @@ module brl_lpm_copy
       j = {new_index_q, 2'(lane)} - new_offset;
       old_slot = old_offset + source_pos(j, copy_rank, copy_insert);
       lane_we[lane] = ({new_index_q, 2'(lane)} >= new_offset) && (j < new_size);
-      lane_new[lane] = copy_insert && (j == POS_W'(copy_rank));
-      lane_upper[lane] = old_slot[POS_W-1:2] == (INDEX_W'(old_index_q) - 1'b1);
-      lane_slot[lane] = old_slot[1:0];
+      if (copy_insert && (j == POS_W'(copy_rank))) begin
+        lane_source[lane] = SOURCES'(1) << (SOURCES - 1);
+      end else if (old_slot[POS_W-1:2] == (INDEX_W'(old_index_q) - 1'b1)) begin
+        lane_source[lane] = SOURCES'(1) << (RES_LANES + int'(old_slot[1:0]));
+      end else begin
+        lane_source[lane] = SOURCES'(1) << old_slot[1:0];
+      end
+    end
+  end
+
+  // Read data of the copied level and the window as slots. The selects are
+  // one-hot AND-OR trees, which map to far fewer cells than multiplexers.
+  node_word_t                             node_rdata;
+  logic       [2*RES_LANES-1:0][NH_W-1:0] window_slots;
+
+  always_comb begin
+    node_rdata = '0;
+    for (int level = 0; level < NUM_LEVELS; level++) begin
+      node_rdata = node_rdata | (pipe_upd_node_rdata[level] & {NODE_W{copy_level == 4'(level)}});
+    end
+    for (int slot = 0; slot < 2 * RES_LANES; slot++) begin
+      window_slots[slot] = window_q[slot/RES_LANES][(slot%RES_LANES)*NH_W+:NH_W];
     end
   end
 
@@ -193,13 +211,11 @@ module brl_lpm_copy
         req_addr_q <= REQ_AW'(NODE_PTR_W'(copy_new_ptr) + NODE_PTR_W'(new_index_q));
       end
       lane_we_q    <= lane_we;
-      lane_new_q   <= lane_new;
-      lane_upper_q <= lane_upper;
-      lane_slot_q  <= lane_slot;
+      lane_source_q <= lane_source;
     end
     if (rdata_valid_q) begin
       window_q[0] <= window_q[1];
-      window_q[1] <= copy_res ? WORD_W'(pipe_upd_res_rdata) : WORD_W'(pipe_upd_node_rdata[copy_level]);
+      window_q[1] <= copy_res ? WORD_W'(pipe_upd_res_rdata) : WORD_W'(node_rdata);
     end
   end
 
@@ -214,9 +230,11 @@ module brl_lpm_copy
     copy_res_acc.lane_we = req_we_q ? lane_we_q : '0;
     copy_res_acc.addr    = RES_AW'(req_addr_q);
     for (int lane = 0; lane < RES_LANES; lane++) begin
-      res_word_t source;
-      source = res_word_t'(window_q[lane_upper_q[lane]][RES_W-1:0]);
-      copy_res_acc.wdata[lane] = lane_new_q[lane] ? copy_insert_nh : source[lane_slot_q[lane]];
+      copy_res_acc.wdata[lane] = copy_insert_nh & {NH_W{lane_source_q[lane][SOURCES-1]}};
+      for (int slot = 0; slot < 2 * RES_LANES; slot++) begin
+        copy_res_acc.wdata[lane] = copy_res_acc.wdata[lane] |
+            (window_slots[slot] & {NH_W{lane_source_q[lane][slot]}});
+      end
     end
   end
 

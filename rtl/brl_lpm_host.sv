@@ -4,16 +4,17 @@
 // full we search one cuckoo path of at most MOVE_BOUND moves, keeping only the
 // bucket index and slot of every step, and then run the moves from the free end
 // back to the new entry, re-reading each bucket and writing every entry into
-// its new bucket before its old copy is overwritten.
+// its new bucket before its old copy is overwritten. After reset the module
+// clears both ways before it takes a command.
 module brl_lpm_host
   import brl_pkg::*;
 (
     input logic clk,
     input logic rst_n,
 
-    // Walk report
-    input logic       pipe_lpmupd_walk_host_valid,
-    input walk_host_t pipe_lpmupd_walk_host,
+    // Bucket addresses from the walk
+    input logic                              walk_host_valid,
+    input logic [HOST_WAYS-1:0][HOST_AW-1:0] walk_host_addr,
 
     // Command
     input  logic                 host_start,
@@ -23,10 +24,11 @@ module brl_lpm_host
     input  logic    [  NH_W-1:0] cmd_nh,
     output logic                 host_done,
     output status_e              host_status,
+    output logic                 host_init_done,
 
     // Host way accesses
     output logic         [HOST_WAYS-1:0] host_valid,
-    output host_acc_t    [HOST_WAYS-1:0] host_acc,
+    output host_acc_t                    host_acc,
     input  logic         [HOST_WAYS-1:0] host_grant,
     input  host_bucket_t [HOST_WAYS-1:0] pipe_upd_host_rdata
 );
@@ -34,22 +36,26 @@ module brl_lpm_host
   localparam int SLOT_W = $clog2(HOST_ENTRIES);
   localparam int MOVE_W = $clog2(MOVE_BOUND + 1);
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
+    H_CLEAR,
+    H_INIT,
     H_IDLE,
+    H_LOOK_READ,
+    H_LOOK_DATA,
+    H_LOOK,
     H_DECIDE,
-    H_FETCH,
-    H_FETCH_DATA,
+    H_EDIT,
     H_WRITE,
     H_SEARCH_READ,
     H_SEARCH_DATA,
     H_EVAL,
     H_PICK,
     H_CHECK,
+    H_FROM_READ,
+    H_FROM_DATA,
+    H_TO_READ,
+    H_TO_DATA,
     H_MOVE_WRITE,
-    H_BUCKET_READ,
-    H_BUCKET_DATA,
-    H_ENTRY_READ,
-    H_ENTRY_DATA,
     H_DONE
   } host_state_e;
 
@@ -70,29 +76,28 @@ module brl_lpm_host
     return '0;
   endfunction
 
-  // Matches and free entries of both walk buckets
+  // Entry selects are one-hot AND-OR trees, which map to far fewer cells
+  // than multiplexers on this library.
+  function automatic host_entry_t pick_entry(input host_bucket_t bucket,
+                                             input logic [HOST_ENTRIES-1:0] hot);
+    host_entry_t entry;
+    entry = '0;
+    for (int e = 0; e < HOST_ENTRIES; e++) begin
+      entry = entry | (bucket[e] & {$bits(host_entry_t) {hot[e]}});
+    end
+    return entry;
+  endfunction
+
+  // Matches and free entries of both buckets, found one entry per clock
   logic [HOST_WAYS-1:0][HOST_ENTRIES-1:0] match_q;
   logic [HOST_WAYS-1:0][HOST_ENTRIES-1:0] free_q;
   logic [HOST_WAYS-1:0][     HOST_AW-1:0] walk_addr_q;
 
   always_ff @(posedge clk) begin
-    if (pipe_lpmupd_walk_host_valid) begin
-      walk_addr_q <= pipe_lpmupd_walk_host.addr;
-      for (int way = 0; way < HOST_WAYS; way++) begin
-        for (int e = 0; e < HOST_ENTRIES; e++) begin
-          match_q[way][e] <= pipe_lpmupd_walk_host.bucket[way][e].valid &&
-              pipe_lpmupd_walk_host.bucket[way][e].vrf == cmd_vrf &&
-              pipe_lpmupd_walk_host.bucket[way][e].addr == cmd_pfx;
-          free_q[way][e] <= !pipe_lpmupd_walk_host.bucket[way][e].valid;
-        end
-      end
+    if (walk_host_valid) begin
+      walk_addr_q <= walk_host_addr;
     end
   end
-
-  // Bucket being rewritten, and the entry moved into it
-  host_bucket_t                                 bucket_q;
-  host_entry_t                                  entry_q;
-  host_bucket_t                                 read_bucket;
 
   // Path of the cuckoo search
   logic                                         start_way_q;
@@ -106,18 +111,23 @@ module brl_lpm_host
   logic         [    MOVE_BOUND:0][HOST_AW-1:0] path_idx_q;
   logic         [  MOVE_BOUND-1:0][ SLOT_W-1:0] path_slot_q;
 
+  host_bucket_t                                 bucket_q;
   logic                                         cur_way;
   logic                                         exec_way;
   logic                                         alt_visited;
   logic         [HOST_ENTRIES-1:0]              cur_free;
+  logic                                         cand_valid;
   logic         [       VRF_W-1:0]              cand_vrf;
   logic         [      ADDR_W-1:0]              cand_addr;
+  logic                                         cand_match;
   logic         [     HOST_AW-1:0]              alt_idx;
 
-  assign cur_way   = start_way_q ^ moves_q[0];
-  assign exec_way  = start_way_q ^ exec_q[0];
-  assign cand_vrf  = bucket_q[cand_q].vrf;
-  assign cand_addr = bucket_q[cand_q].addr;
+  assign cur_way = start_way_q ^ moves_q[0];
+  assign exec_way = start_way_q ^ exec_q[0];
+  assign cand_valid = pick_entry(bucket_q, HOST_ENTRIES'(1) << cand_q).valid;
+  assign cand_vrf = pick_entry(bucket_q, HOST_ENTRIES'(1) << cand_q).vrf;
+  assign cand_addr = pick_entry(bucket_q, HOST_ENTRIES'(1) << cand_q).addr;
+  assign cand_match = cand_valid && cand_vrf == cmd_vrf && cand_addr == cmd_pfx;
 
   always_comb begin
     for (int e = 0; e < HOST_ENTRIES; e++) begin
@@ -126,7 +136,11 @@ module brl_lpm_host
   end
 
   // Alternate bucket of the candidate, in the other way
-  assign alt_idx = host_hash(cand_vrf, cand_addr, !cur_way);
+  assign alt_idx = cur_way ? host_hash(
+      cand_vrf, cand_addr, 1'b0
+  ) : host_hash(
+      cand_vrf, cand_addr, 1'b1
+  );
 
   // Buckets already on the path, or the new entry's own bucket in that way
   always_comb begin
@@ -138,50 +152,85 @@ module brl_lpm_host
     end
   end
 
-  // Bank request, one at a time
-  logic                       req_valid_q;
-  logic                       req_way_q;
-  logic                       req_we_q;
-  logic         [HOST_AW-1:0] req_addr_q;
-  logic         [ SLOT_W-1:0] put_slot_q;
-  put_e                       put_q;
-  logic                       req_grant;
-  host_entry_t                new_entry;
-  host_entry_t                put_entry;
-  host_bucket_t               write_bucket;
+  // Bank request, one at a time. The written bucket is bucket_q itself, and
+  // it is zero while the ways are cleared after reset.
+  logic                 req_valid_q;
+  logic                 req_way_q;
+  logic                 req_we_q;
+  logic [  HOST_AW-1:0] req_addr_q;
+  logic                 req_grant;
+  logic [HOST_WAYS-1:0] init_written_q;
+  logic [HOST_WAYS-1:0] init_written;
 
-  assign req_grant   = req_valid_q && host_grant[req_way_q];
-  assign read_bucket = pipe_upd_host_rdata[req_way_q];
+  assign req_grant    = req_valid_q && host_grant[req_way_q];
+  assign init_written = init_written_q | host_grant;
 
   always_comb begin
-    new_entry       = '0;
-    new_entry.valid = 1'b1;
-    new_entry.vrf   = cmd_vrf;
-    new_entry.addr  = cmd_pfx;
-    new_entry.nh    = cmd_nh;
-
-    unique case (put_q)
-      PUT_NEW:   put_entry = new_entry;
-      PUT_MOVED: put_entry = entry_q;
-      default:   put_entry = '0;
-    endcase
-    write_bucket             = bucket_q;
-    write_bucket[put_slot_q] = put_entry;
-
     for (int way = 0; way < HOST_WAYS; way++) begin
-      host_valid[way]     = req_valid_q && (req_way_q == way[0]);
-      host_acc[way].we    = req_we_q;
-      host_acc[way].addr  = req_addr_q;
-      host_acc[way].wdata = write_bucket;
+      if (state_q == H_INIT) begin
+        host_valid[way] = !init_written_q[way];
+      end else begin
+        host_valid[way] = req_valid_q && (req_way_q == way[0]);
+      end
+    end
+    host_acc.we    = req_we_q;
+    host_acc.addr  = req_addr_q;
+    host_acc.wdata = bucket_q;
+  end
+
+  // Read data, with one entry replaced on the way in
+  logic                     merge_q;
+  logic        [SLOT_W-1:0] put_slot_q;
+  logic        [SLOT_W-1:0] moved_slot_q;
+  put_e                     put_q;
+  host_entry_t              put_entry;
+  logic                     capture;
+
+
+  host_entry_t              new_entry;
+  host_entry_t              moved_entry;
+
+  always_comb begin
+    new_entry = '0;
+    new_entry.valid = 1'b1;
+    new_entry.vrf = cmd_vrf;
+    new_entry.addr = cmd_pfx;
+    new_entry.nh = cmd_nh;
+    moved_entry = pick_entry(bucket_q, HOST_ENTRIES'(1) << moved_slot_q);
+    put_entry = (new_entry & {$bits(host_entry_t) {put_q == PUT_NEW}}) |
+        (moved_entry & {$bits(host_entry_t) {put_q == PUT_MOVED}});
+  end
+
+  assign capture = (state_q == H_CLEAR) || (state_q == H_LOOK_DATA) ||
+      (state_q == H_SEARCH_DATA) || (state_q == H_FROM_DATA) || (state_q == H_TO_DATA);
+
+  // The bucket register holds data only, so we clear it by a capture in the
+  // first clock after reset rather than by a reset of every bit.
+  logic [HOST_ENTRIES-1:0] take_put;
+  logic [HOST_ENTRIES-1:0] take_way0;
+  logic [HOST_ENTRIES-1:0] take_way1;
+  logic [HOST_ENTRIES-1:0] take_hold;
+
+  always_comb begin
+    for (int e = 0; e < HOST_ENTRIES; e++) begin
+      take_put[e] = (state_q == H_CLEAR) ||
+          ((state_q == H_EDIT || (capture && merge_q)) && put_slot_q == SLOT_W'(e));
+      take_way0[e] = capture && !take_put[e] && !req_way_q;
+      take_way1[e] = capture && !take_put[e] && req_way_q;
+      take_hold[e] = !capture && !take_put[e];
     end
   end
 
-  // Move of path step exec_q into its bucket
-  logic [SLOT_W-1:0] move_slot;
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < HOST_ENTRIES; e++) begin
+      bucket_q[e] <= (put_entry & {$bits(host_entry_t) {take_put[e]}}) |
+          (pipe_upd_host_rdata[0][e] & {$bits(host_entry_t) {take_way0[e]}}) |
+          (pipe_upd_host_rdata[1][e] & {$bits(host_entry_t) {take_way1[e]}}) |
+          (bucket_q[e] & {$bits(host_entry_t) {take_hold[e]}});
+    end
+  end
 
-  assign move_slot = (exec_q == moves_q) ? free_slot_q : path_slot_q[(MOVE_W-1)'(exec_q)];
-
-  // Plain add or delete
+  // Plain add or delete. Way 1 was compared last and is still in bucket_q.
   logic              plain_way;
   logic [SLOT_W-1:0] plain_slot;
 
@@ -190,41 +239,41 @@ module brl_lpm_host
       plain_way  = match_q[0] == '0;
       plain_slot = first_slot(match_q[plain_way]);
     end else begin
-      plain_way  = free_q[0] == '0;
+      plain_way  = free_q[1] != '0;
       plain_slot = first_slot(free_q[plain_way]);
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (state_q == H_FETCH_DATA || state_q == H_SEARCH_DATA || state_q == H_BUCKET_DATA) begin
-      bucket_q <= read_bucket;
-    end
-    if (state_q == H_ENTRY_DATA) begin
-      entry_q <= read_bucket[path_slot_q[(MOVE_W-1)'(exec_q-1'b1)]];
-    end
-  end
+  // Slot a move writes in the bucket of path step exec_q
+  logic [SLOT_W-1:0] move_slot;
+
+  assign move_slot = (exec_q == moves_q) ? free_slot_q : path_slot_q[(MOVE_W-1)'(exec_q)];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q     <= H_IDLE;
-      req_valid_q <= 1'b0;
-      req_way_q   <= 1'b0;
-      req_we_q    <= 1'b0;
-      req_addr_q  <= '0;
-      put_slot_q  <= '0;
-      put_q       <= PUT_CLEAR;
-      free_slot_q <= '0;
-      alt_idx_q   <= '0;
-      path_idx_q  <= '0;
-      path_slot_q <= '0;
-      host_done   <= 1'b0;
-      host_status <= STATUS_OK;
-      rotate_q    <= '0;
-      start_way_q <= 1'b0;
-      moves_q     <= '0;
-      exec_q      <= '0;
-      cand_q      <= '0;
-      tries_q     <= '0;
+      state_q        <= H_CLEAR;
+      req_valid_q    <= 1'b0;
+      req_way_q      <= 1'b0;
+      req_we_q       <= 1'b1;
+      req_addr_q     <= '0;
+      init_written_q <= '0;
+      host_init_done <= 1'b0;
+      merge_q        <= 1'b0;
+      put_slot_q     <= '0;
+      moved_slot_q   <= '0;
+      put_q          <= PUT_CLEAR;
+      free_slot_q    <= '0;
+      alt_idx_q      <= '0;
+      path_idx_q     <= '0;
+      path_slot_q    <= '0;
+      host_done      <= 1'b0;
+      host_status    <= STATUS_OK;
+      rotate_q       <= '0;
+      start_way_q    <= 1'b0;
+      moves_q        <= '0;
+      exec_q         <= '0;
+      cand_q         <= '0;
+      tries_q        <= '0;
     end else begin
       host_done <= 1'b0;
       if (req_grant) begin
@@ -232,9 +281,60 @@ module brl_lpm_host
       end
 
       unique case (state_q)
+        H_CLEAR: begin
+          state_q <= H_INIT;
+        end
+
+        // Both ways step through the bucket addresses together
+        H_INIT: begin
+          if (init_written == '1) begin
+            init_written_q <= '0;
+            req_addr_q     <= req_addr_q + 1'b1;
+            if (req_addr_q == HOST_AW'(HOST_BUCKETS - 1)) begin
+              host_init_done <= 1'b1;
+              state_q        <= H_IDLE;
+            end
+          end else begin
+            init_written_q <= init_written;
+          end
+        end
+
         H_IDLE: begin
           if (host_start) begin
-            state_q <= H_DECIDE;
+            req_valid_q <= 1'b1;
+            req_way_q   <= 1'b0;
+            req_we_q    <= 1'b0;
+            req_addr_q  <= walk_addr_q[0];
+            merge_q     <= 1'b0;
+            state_q     <= H_LOOK_READ;
+          end
+        end
+
+        // Both buckets are read and compared one entry per clock
+        H_LOOK_READ: begin
+          if (req_grant) begin
+            state_q <= H_LOOK_DATA;
+          end
+        end
+
+        H_LOOK_DATA: begin
+          cand_q  <= '0;
+          state_q <= H_LOOK;
+        end
+
+        H_LOOK: begin
+          match_q[req_way_q][cand_q] <= cand_match;
+          free_q[req_way_q][cand_q]  <= !cand_valid;
+          cand_q                     <= cand_q + 1'b1;
+          if (cand_q == SLOT_W'(HOST_ENTRIES - 1)) begin
+            if (!req_way_q) begin
+              req_valid_q <= 1'b1;
+              req_way_q   <= 1'b1;
+              req_addr_q  <= walk_addr_q[1];
+              state_q     <= H_LOOK_READ;
+            end else begin
+              state_q <= H_DECIDE;
+            end
           end
         end
 
@@ -244,43 +344,41 @@ module brl_lpm_host
           tries_q     <= '0;
           cand_q      <= rotate_q;
           rotate_q    <= rotate_q + 1'b1;
+          exec_q      <= '0;
+          put_slot_q  <= plain_slot;
+          put_q       <= cmd_del ? PUT_CLEAR : PUT_NEW;
           if (cmd_del && match_q == '0) begin
             host_status <= STATUS_NOT_FOUND;
             state_q     <= H_DONE;
           end else if (!cmd_del && match_q != '0) begin
             host_status <= STATUS_DUPLICATE;
             state_q     <= H_DONE;
+          end else if ((cmd_del || free_q != '0) && plain_way) begin
+            state_q <= H_EDIT;
           end else if (cmd_del || free_q != '0) begin
             req_valid_q <= 1'b1;
-            req_way_q   <= plain_way;
-            req_we_q    <= 1'b0;
-            req_addr_q  <= walk_addr_q[plain_way];
-            put_slot_q  <= plain_slot;
-            put_q       <= cmd_del ? PUT_CLEAR : PUT_NEW;
-            state_q     <= H_FETCH;
+            req_way_q   <= 1'b0;
+            req_addr_q  <= walk_addr_q[0];
+            merge_q     <= 1'b1;
+            state_q     <= H_TO_READ;
           end else begin
             path_idx_q[0] <= walk_addr_q[0];
             req_valid_q   <= 1'b1;
             req_way_q     <= 1'b0;
-            req_we_q      <= 1'b0;
             req_addr_q    <= walk_addr_q[0];
             state_q       <= H_SEARCH_READ;
           end
         end
 
-        // Plain add or delete
-        H_FETCH: begin
-          if (req_grant) begin
-            state_q <= H_FETCH_DATA;
-          end
-        end
-
-        H_FETCH_DATA: begin
+        // The way-1 bucket is still held, so the entry goes straight in
+        H_EDIT: begin
           req_valid_q <= 1'b1;
           req_we_q    <= 1'b1;
+          req_addr_q  <= walk_addr_q[1];
           state_q     <= H_WRITE;
         end
 
+        // Last write of an add or delete
         H_WRITE: begin
           if (req_grant) begin
             host_status <= STATUS_OK;
@@ -306,9 +404,8 @@ module brl_lpm_host
             exec_q      <= moves_q;
             req_valid_q <= 1'b1;
             req_way_q   <= !cur_way;
-            req_we_q    <= 1'b0;
             req_addr_q  <= path_idx_q[moves_q-1'b1];
-            state_q     <= H_ENTRY_READ;
+            state_q     <= H_FROM_READ;
           end else if (moves_q == MOVE_W'(MOVE_BOUND)) begin
             host_status <= STATUS_TABLE_FULL;
             state_q     <= H_DONE;
@@ -329,7 +426,6 @@ module brl_lpm_host
             moves_q                          <= moves_q + 1'b1;
             req_valid_q                      <= 1'b1;
             req_way_q                        <= !cur_way;
-            req_we_q                         <= 1'b0;
             req_addr_q                       <= alt_idx_q;
             state_q                          <= H_SEARCH_READ;
           end else if (tries_q != SLOT_W'(HOST_ENTRIES - 1)) begin
@@ -343,7 +439,6 @@ module brl_lpm_host
             path_idx_q[0] <= walk_addr_q[1];
             req_valid_q   <= 1'b1;
             req_way_q     <= 1'b1;
-            req_we_q      <= 1'b0;
             req_addr_q    <= walk_addr_q[1];
             state_q       <= H_SEARCH_READ;
           end else begin
@@ -352,60 +447,57 @@ module brl_lpm_host
           end
         end
 
-        // Moves, from the free end back to the new entry. The bucket of the
-        // step is in bucket_q, and the entry moving into it in entry_q.
-        H_MOVE_WRITE: begin
+        // Moves, from the free end back to the new entry. Step m reads the
+        // bucket the entry leaves (path step m-1), then the bucket it enters
+        // with the entry merged in, and writes that back.
+        H_FROM_READ: begin
           if (req_grant) begin
-            if (exec_q == '0) begin
-              host_status <= STATUS_OK;
-              state_q     <= H_DONE;
-            end else begin
-              exec_q      <= exec_q - 1'b1;
-              req_valid_q <= 1'b1;
-              req_way_q   <= !exec_way;
-              req_we_q    <= 1'b0;
-              req_addr_q  <= path_idx_q[exec_q-1'b1];
-              state_q     <= H_BUCKET_READ;
-            end
+            state_q <= H_FROM_DATA;
           end
         end
 
-        H_BUCKET_READ: begin
+        H_FROM_DATA: begin
+          req_valid_q  <= 1'b1;
+          req_way_q    <= exec_way;
+          req_addr_q   <= path_idx_q[exec_q];
+          merge_q      <= 1'b1;
+          put_slot_q   <= move_slot;
+          moved_slot_q <= path_slot_q[(MOVE_W-1)'(exec_q-1'b1)];
+          put_q        <= PUT_MOVED;
+          state_q      <= H_TO_READ;
+        end
+
+        H_TO_READ: begin
           if (req_grant) begin
-            state_q <= H_BUCKET_DATA;
+            state_q <= H_TO_DATA;
           end
         end
 
-        H_BUCKET_DATA: begin
-          req_valid_q <= 1'b1;
-          req_we_q    <= exec_q == '0;
-          if (exec_q == '0) begin
-            req_way_q  <= exec_way;
-            req_addr_q <= path_idx_q[0];
-            put_slot_q <= path_slot_q[0];
-            put_q      <= PUT_NEW;
-            state_q    <= H_MOVE_WRITE;
-          end else begin
-            req_way_q  <= !exec_way;
-            req_addr_q <= path_idx_q[exec_q-1'b1];
-            state_q    <= H_ENTRY_READ;
-          end
-        end
-
-        H_ENTRY_READ: begin
-          if (req_grant) begin
-            state_q <= H_ENTRY_DATA;
-          end
-        end
-
-        H_ENTRY_DATA: begin
+        H_TO_DATA: begin
           req_valid_q <= 1'b1;
           req_we_q    <= 1'b1;
-          req_way_q   <= exec_way;
-          req_addr_q  <= path_idx_q[exec_q];
-          put_slot_q  <= move_slot;
-          put_q       <= PUT_MOVED;
-          state_q     <= H_MOVE_WRITE;
+          state_q     <= (exec_q == '0) ? H_WRITE : H_MOVE_WRITE;
+        end
+
+        H_MOVE_WRITE: begin
+          if (req_grant) begin
+            exec_q      <= exec_q - 1'b1;
+            req_valid_q <= 1'b1;
+            req_we_q    <= 1'b0;
+            if (exec_q == MOVE_W'(1)) begin
+              // The new entry goes into the first bucket of the path
+              req_way_q  <= start_way_q;
+              req_addr_q <= path_idx_q[0];
+              put_slot_q <= path_slot_q[0];
+              put_q      <= PUT_NEW;
+              state_q    <= H_TO_READ;
+            end else begin
+              req_way_q  <= exec_way;
+              req_addr_q <= path_idx_q[exec_q-MOVE_W'(2)];
+              merge_q    <= 1'b0;
+              state_q    <= H_FROM_READ;
+            end
+          end
         end
 
         H_DONE: begin

@@ -1,6 +1,7 @@
 // Route command planner for brl_lpm_upd. While the walk runs we keep only the
-// deepest node, the deepest node that would survive a collapse, and the address
-// of every node on the path. After the walk, three registered steps decide
+// deepest node and the deepest node that would survive a collapse. The engine
+// keeps the address of every node on the path. After the walk, two registered
+// steps decide
 // whether the command is a duplicate or a miss, which arrays it reserves and
 // frees, how its one array copy runs and which word it commits.
 module brl_lpm_plan
@@ -34,6 +35,7 @@ module brl_lpm_plan
     // Frees, looked up one bank at a time
     output logic [ ALLOC_BANKS-1:0] plan_free_need,
     input  logic [ALLOC_BANK_W-1:0] free_bank,
+    output logic                    plan_free_path,
     output logic [ ALLOC_PTR_W-1:0] plan_free_ptr,
     output logic [ALLOC_SIZE_W-1:0] plan_free_size,
     output logic                    plan_free_refill,
@@ -89,16 +91,15 @@ module brl_lpm_plan
        ((pipe_lpmupd_walk_node.word.ebm & (pipe_lpmupd_walk_node.word.ebm - 1'b1)) != '0));
 
   // Walk capture
-  root_entry_t                                  root_q;
-  logic        [NUM_LEVELS-1:0][NODE_PTR_W-1:0] path_addr_q;
-  logic                                         last_any_q;
-  logic        [   LEVEL_W-1:0]                 last_level_q;
-  logic        [NODE_PTR_W-1:0]                 last_addr_q;
-  node_word_t                                   last_word_q;
-  logic                                         keep_any_q;
-  logic        [   LEVEL_W-1:0]                 keep_level_q;
-  logic        [NODE_PTR_W-1:0]                 keep_addr_q;
-  node_word_t                                   keep_word_q;
+  root_entry_t                  root_q;
+  logic                         last_any_q;
+  logic        [   LEVEL_W-1:0] last_level_q;
+  logic        [NODE_PTR_W-1:0] last_addr_q;
+  node_word_t                   last_word_q;
+  logic                         keep_any_q;
+  logic        [   LEVEL_W-1:0] keep_level_q;
+  logic        [NODE_PTR_W-1:0] keep_addr_q;
+  node_word_t                   keep_word_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -120,10 +121,9 @@ module brl_lpm_plan
       root_q <= pipe_lpmupd_walk_root;
     end
     if (pipe_lpmupd_walk_node_valid) begin
-      path_addr_q[pipe_lpmupd_walk_node.level] <= pipe_lpmupd_walk_node.addr;
-      last_level_q                             <= pipe_lpmupd_walk_node.level;
-      last_addr_q                              <= pipe_lpmupd_walk_node.addr;
-      last_word_q                              <= pipe_lpmupd_walk_node.word;
+      last_level_q <= pipe_lpmupd_walk_node.level;
+      last_addr_q  <= pipe_lpmupd_walk_node.addr;
+      last_word_q  <= pipe_lpmupd_walk_node.word;
       if (report_survives) begin
         keep_level_q <= pipe_lpmupd_walk_node.level;
         keep_addr_q  <= pipe_lpmupd_walk_node.addr;
@@ -132,15 +132,35 @@ module brl_lpm_plan
     end
   end
 
-  // Positions in the chosen nodes
-  logic                  valid_s1;
-  logic                  zero_len_s1;
-  logic [   LEVEL_W-1:0] target_s1;
-  logic [           4:0] pos_s1;
-  logic                  target_exists_s1;
-  logic [           3:0] last_nibble_s1;
-  logic [           3:0] keep_nibble_s1;
-  logic [NUM_LEVELS-1:0] removed_s1;
+  // Counts and ranks
+  logic                    valid_s1;
+  logic                    zero_len_s1;
+  logic                    target_exists_s1;
+  logic [  NUM_LEVELS-1:0] removed_s1;
+  logic                    prefix_hit_s1;
+  logic                    node_keeps_s1;
+  logic [ALLOC_SIZE_W-1:0] res_count_s1;
+  logic [ALLOC_SIZE_W-1:0] res_rank_s1;
+  logic [ALLOC_SIZE_W-1:0] last_count_s1;
+  logic [ALLOC_SIZE_W-1:0] last_rank_s1;
+  logic [ALLOC_SIZE_W-1:0] keep_count_s1;
+  logic [ALLOC_SIZE_W-1:0] keep_rank_s1;
+
+  logic [             4:0] target_pos;
+  logic [             3:0] last_nibble;
+  logic [             3:0] keep_nibble;
+  logic [       IBM_W-1:0] pos_bit;
+  logic [       EBM_W-1:0] last_below;
+  logic [       EBM_W-1:0] keep_below;
+  logic                    target_exists;
+
+  assign target_pos    = ibm_pos(target_depth, addr_nibble(cmd_pfx, int'(target_level)));
+  assign last_nibble   = addr_nibble(cmd_pfx, int'(last_level_q));
+  assign keep_nibble   = addr_nibble(cmd_pfx, int'(keep_level_q));
+  assign pos_bit       = IBM_W'(1) << target_pos;
+  assign last_below    = (EBM_W'(1) << last_nibble) - 1'b1;
+  assign keep_below    = (EBM_W'(1) << keep_nibble) - 1'b1;
+  assign target_exists = last_any_q && (last_level_q == target_level);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -153,69 +173,19 @@ module brl_lpm_plan
   always_ff @(posedge clk) begin
     if (plan_start) begin
       zero_len_s1      <= cmd_len == '0;
-      target_s1        <= target_level;
-      pos_s1           <= ibm_pos(target_depth, addr_nibble(cmd_pfx, int'(target_level)));
-      target_exists_s1 <= last_any_q && (last_level_q == target_level);
-      last_nibble_s1   <= addr_nibble(cmd_pfx, int'(last_level_q));
-      keep_nibble_s1   <= addr_nibble(cmd_pfx, int'(keep_level_q));
+      target_exists_s1 <= target_exists;
       for (int i = 0; i < NUM_LEVELS; i++) begin
-        removed_s1[i] <= (LEVEL_W'(i) <= target_level) &&
+        removed_s1[i] <= (LEVEL_W'(i) < target_level) &&
             (!keep_any_q || (LEVEL_W'(i) > keep_level_q));
       end
-    end
-  end
-
-  // Counts and ranks
-  logic                    valid_s2;
-  logic                    zero_len_s2;
-  logic [     LEVEL_W-1:0] target_s2;
-  logic [             4:0] pos_s2;
-  logic                    target_exists_s2;
-  logic [             3:0] last_nibble_s2;
-  logic [             3:0] keep_nibble_s2;
-  logic [  NUM_LEVELS-1:0] removed_s2;
-  logic                    prefix_hit_s2;
-  logic                    node_keeps_s2;
-  logic [ALLOC_SIZE_W-1:0] res_count_s2;
-  logic [ALLOC_SIZE_W-1:0] res_rank_s2;
-  logic [ALLOC_SIZE_W-1:0] last_count_s2;
-  logic [ALLOC_SIZE_W-1:0] last_rank_s2;
-  logic [ALLOC_SIZE_W-1:0] keep_count_s2;
-  logic [ALLOC_SIZE_W-1:0] keep_rank_s2;
-
-  logic [       IBM_W-1:0] pos_bit;
-  logic [       EBM_W-1:0] last_below;
-  logic [       EBM_W-1:0] keep_below;
-
-  assign pos_bit    = IBM_W'(1) << pos_s1;
-  assign last_below = (EBM_W'(1) << last_nibble_s1) - 1'b1;
-  assign keep_below = (EBM_W'(1) << keep_nibble_s1) - 1'b1;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s2 <= 1'b0;
-    end else begin
-      valid_s2 <= valid_s1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_s1) begin
-      zero_len_s2      <= zero_len_s1;
-      target_s2        <= target_s1;
-      pos_s2           <= pos_s1;
-      target_exists_s2 <= target_exists_s1;
-      last_nibble_s2   <= last_nibble_s1;
-      keep_nibble_s2   <= keep_nibble_s1;
-      removed_s2       <= removed_s1;
-      prefix_hit_s2    <= target_exists_s1 && ((last_word_q.ibm & pos_bit) != '0);
-      node_keeps_s2    <= ((last_word_q.ibm & ~pos_bit) != '0) || (last_word_q.ebm != '0);
-      res_count_s2     <= count_ones(last_word_q.ibm);
-      res_rank_s2      <= count_ones(last_word_q.ibm & (pos_bit - 1'b1));
-      last_count_s2    <= count_ones(IBM_W'(last_word_q.ebm));
-      last_rank_s2     <= count_ones(IBM_W'(last_word_q.ebm & last_below));
-      keep_count_s2    <= count_ones(IBM_W'(keep_word_q.ebm));
-      keep_rank_s2     <= count_ones(IBM_W'(keep_word_q.ebm & keep_below));
+      prefix_hit_s1 <= target_exists && ((last_word_q.ibm & pos_bit) != '0);
+      node_keeps_s1 <= ((last_word_q.ibm & ~pos_bit) != '0) || (last_word_q.ebm != '0);
+      res_count_s1  <= count_ones(last_word_q.ibm);
+      res_rank_s1   <= count_ones(last_word_q.ibm & (pos_bit - 1'b1));
+      last_count_s1 <= count_ones(IBM_W'(last_word_q.ebm));
+      last_rank_s1  <= count_ones(IBM_W'(last_word_q.ebm & last_below));
+      keep_count_s1 <= count_ones(IBM_W'(keep_word_q.ebm));
+      keep_rank_s1  <= count_ones(IBM_W'(keep_word_q.ebm & keep_below));
     end
   end
 
@@ -264,7 +234,7 @@ module brl_lpm_plan
     decision        = '0;
     decision.status = STATUS_OK;
 
-    if (zero_len_s2) begin
+    if (zero_len_s1) begin
       // Default route in the root entry
       decision.commit_root = 1'b1;
       decision.def_write   = 1'b1;
@@ -276,21 +246,21 @@ module brl_lpm_plan
         decision.status = STATUS_NOT_FOUND;
       end
 
-    end else if (!cmd_del && prefix_hit_s2) begin
+    end else if (!cmd_del && prefix_hit_s1) begin
       decision.early  = 1'b1;
       decision.status = STATUS_DUPLICATE;
 
-    end else if (!cmd_del && target_exists_s2) begin
+    end else if (!cmd_del && target_exists_s1) begin
       // Add into an existing node
       decision.alloc_need[RES_BANK] = 1'b1;
-      decision.free_need[RES_BANK]  = res_count_s2 != '0;
+      decision.free_need[RES_BANK]  = res_count_s1 != '0;
       decision.old_free             = 1'b1;
       decision.copy_en              = 1'b1;
       decision.copy_res             = 1'b1;
       decision.copy_bank            = BANK_W'(RES_BANK);
       decision.copy_old_ptr         = ALLOC_PTR_W'(last_word_q.res_ptr);
-      decision.copy_old_size        = res_count_s2;
-      decision.copy_rank            = res_rank_s2;
+      decision.copy_old_size        = res_count_s1;
+      decision.copy_rank            = res_rank_s1;
       decision.ibm_set              = 1'b1;
       decision.fill_res             = 1'b1;
 
@@ -298,7 +268,7 @@ module brl_lpm_plan
       // Add below the last node
       decision.alloc_need[grow_bank] = 1'b1;
       for (int i = 0; i < NUM_LEVELS; i++) begin
-        if (BANK_W'(i) > grow_bank && LEVEL_W'(i) <= target_s2) begin
+        if (BANK_W'(i) > grow_bank && LEVEL_W'(i) <= target_level) begin
           decision.alloc_need[i]  = 1'b1;
           decision.grow_single[i] = 1'b1;
         end
@@ -310,9 +280,9 @@ module brl_lpm_plan
       if (last_any_q) begin
         decision.copy_en              = 1'b1;
         decision.copy_old_ptr         = ALLOC_PTR_W'(last_word_q.child_ptr);
-        decision.copy_old_size        = last_count_s2;
-        decision.copy_rank            = last_rank_s2;
-        decision.free_need[grow_bank] = last_count_s2 != '0;
+        decision.copy_old_size        = last_count_s1;
+        decision.copy_rank            = last_rank_s1;
+        decision.free_need[grow_bank] = last_count_s1 != '0;
         decision.old_free             = 1'b1;
         decision.ebm_set              = 1'b1;
       end else begin
@@ -322,49 +292,49 @@ module brl_lpm_plan
         decision.node_set       = 1'b1;
       end
 
-    end else if (!prefix_hit_s2) begin
+    end else if (!prefix_hit_s1) begin
       decision.early  = 1'b1;
       decision.status = STATUS_NOT_FOUND;
 
-    end else if (node_keeps_s2) begin
+    end else if (node_keeps_s1) begin
       // Delete, node stays
-      decision.alloc_need[RES_BANK] = res_count_s2 != ALLOC_SIZE_W'(1);
+      decision.alloc_need[RES_BANK] = res_count_s1 != ALLOC_SIZE_W'(1);
       decision.free_need[RES_BANK]  = 1'b1;
       decision.old_free             = 1'b1;
-      decision.refill               = res_count_s2 != ALLOC_SIZE_W'(1);
-      decision.copy_en              = res_count_s2 != ALLOC_SIZE_W'(1);
+      decision.refill               = res_count_s1 != ALLOC_SIZE_W'(1);
+      decision.copy_en              = res_count_s1 != ALLOC_SIZE_W'(1);
       decision.copy_res             = 1'b1;
       decision.copy_bank            = BANK_W'(RES_BANK);
       decision.copy_old_ptr         = ALLOC_PTR_W'(last_word_q.res_ptr);
-      decision.copy_old_size        = res_count_s2;
-      decision.copy_rank            = res_rank_s2;
+      decision.copy_old_size        = res_count_s1;
+      decision.copy_rank            = res_rank_s1;
       decision.ibm_clear            = 1'b1;
       decision.res_clear            = 1'b1;
-      decision.fill_res             = res_count_s2 != ALLOC_SIZE_W'(1);
+      decision.fill_res             = res_count_s1 != ALLOC_SIZE_W'(1);
 
     end else begin
       // Delete with collapse. Every removed node below the survivor was an
       // only child, so its array is the one word at its path address.
       decision.free_need[RES_BANK] = 1'b1;
       for (int i = 0; i < NUM_LEVELS - 1; i++) begin
-        if (removed_s2[i] && LEVEL_W'(i) < target_s2) begin
+        if (removed_s1[i]) begin
           decision.free_need[i+1] = 1'b1;
         end
       end
       decision.copy_bank = keep_bank;
       if (keep_any_q) begin
-        decision.alloc_need[keep_bank] = keep_count_s2 != ALLOC_SIZE_W'(1);
+        decision.alloc_need[keep_bank] = keep_count_s1 != ALLOC_SIZE_W'(1);
         decision.free_need[keep_bank]  = 1'b1;
         decision.old_free              = 1'b1;
-        decision.refill                = keep_count_s2 != ALLOC_SIZE_W'(1);
-        decision.copy_en               = keep_count_s2 != ALLOC_SIZE_W'(1);
+        decision.refill                = keep_count_s1 != ALLOC_SIZE_W'(1);
+        decision.copy_en               = keep_count_s1 != ALLOC_SIZE_W'(1);
         decision.copy_old_ptr          = ALLOC_PTR_W'(keep_word_q.child_ptr);
-        decision.copy_old_size         = keep_count_s2;
-        decision.copy_rank             = keep_rank_s2;
+        decision.copy_old_size         = keep_count_s1;
+        decision.copy_rank             = keep_rank_s1;
         decision.commit_keep           = 1'b1;
         decision.ebm_clear             = 1'b1;
-        decision.fill_child            = keep_count_s2 != ALLOC_SIZE_W'(1);
-        decision.child_clear           = keep_count_s2 == ALLOC_SIZE_W'(1);
+        decision.fill_child            = keep_count_s1 != ALLOC_SIZE_W'(1);
+        decision.child_clear           = keep_count_s1 == ALLOC_SIZE_W'(1);
       end else begin
         decision.free_need[0] = 1'b1;
         decision.commit_root  = 1'b1;
@@ -385,22 +355,13 @@ module brl_lpm_plan
     if (!rst_n) begin
       plan_done <= 1'b0;
     end else begin
-      plan_done <= valid_s2;
+      plan_done <= valid_s1;
     end
   end
 
-  logic [LEVEL_W-1:0] target_q;
-  logic [        4:0] pos_q;
-  logic [        3:0] last_nibble_q;
-  logic [        3:0] keep_nibble_q;
-
   always_ff @(posedge clk) begin
-    if (valid_s2) begin
-      decision_q    <= decision;
-      target_q      <= target_s2;
-      pos_q         <= pos_s2;
-      last_nibble_q <= last_nibble_s2;
-      keep_nibble_q <= keep_nibble_s2;
+    if (valid_s1) begin
+      decision_q <= decision;
     end
   end
 
@@ -423,8 +384,8 @@ module brl_lpm_plan
   assign plan_copy_rank = decision_q.copy_rank;
   assign plan_grow_single = decision_q.grow_single;
   assign plan_grow_res = decision_q.grow_res;
-  assign plan_target_level = target_q;
-  assign plan_target_pos = pos_q;
+  assign plan_target_level = target_level;
+  assign plan_target_pos = target_pos;
   assign plan_commit_root = decision_q.commit_root;
   assign plan_commit_level = decision_q.commit_keep ? keep_level_q : last_level_q;
   assign plan_commit_addr = decision_q.commit_keep ? keep_addr_q : last_addr_q;
@@ -433,16 +394,16 @@ module brl_lpm_plan
 
   // Free of one bank. Only the copied array has a size other than one.
   always_comb begin
+    plan_free_path   = 1'b0;
+    plan_free_ptr    = ALLOC_PTR_W'(last_word_q.res_ptr);
     plan_free_size   = ALLOC_SIZE_W'(1);
     plan_free_refill = 1'b0;
     if (decision_q.old_free && free_bank == plan_copy_bank) begin
       plan_free_ptr    = decision_q.copy_old_ptr;
       plan_free_size   = decision_q.copy_old_size;
       plan_free_refill = decision_q.refill;
-    end else if (free_bank == ALLOC_BANK_W'(RES_BANK)) begin
-      plan_free_ptr = ALLOC_PTR_W'(last_word_q.res_ptr);
-    end else begin
-      plan_free_ptr = ALLOC_PTR_W'(path_addr_q[free_bank[LEVEL_W-1:0]]);
+    end else if (free_bank != ALLOC_BANK_W'(RES_BANK)) begin
+      plan_free_path = 1'b1;
     end
   end
 
@@ -450,8 +411,8 @@ module brl_lpm_plan
   logic [IBM_W-1:0] commit_pos_bit;
   logic [EBM_W-1:0] commit_nibble_bit;
 
-  assign commit_pos_bit    = IBM_W'(1) << pos_q;
-  assign commit_nibble_bit = EBM_W'(1) << (decision_q.commit_keep ? keep_nibble_q : last_nibble_q);
+  assign commit_pos_bit    = pos_bit;
+  assign commit_nibble_bit = EBM_W'(1) << (decision_q.commit_keep ? keep_nibble : last_nibble);
 
   always_comb begin
     plan_commit_node = decision_q.commit_keep ? keep_word_q : last_word_q;

@@ -26,7 +26,11 @@ module brl_lpm_upd
     input  logic        pipe_lpmupd_walk_node_valid,
     input  walk_node_t  pipe_lpmupd_walk_node,
     input  logic        pipe_lpmupd_walk_host_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // Host buckets are compared after the engine re-reads them, so only the
+    // walk's bucket addresses are used.
     input  walk_host_t  pipe_lpmupd_walk_host,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic        pipe_lpmupd_walk_done,
 
     // Bank requests
@@ -108,6 +112,7 @@ module brl_lpm_upd
   logic        [ ALLOC_BANKS-1:0] plan_alloc_need;
   logic        [ ALLOC_BANKS-1:0] plan_free_need;
   logic        [ALLOC_BANK_W-1:0] free_bank;
+  logic                           plan_free_path;
   logic        [ ALLOC_PTR_W-1:0] plan_free_ptr;
   logic        [ALLOC_SIZE_W-1:0] plan_free_size;
   logic                           plan_free_refill;
@@ -152,6 +157,7 @@ module brl_lpm_upd
       .plan_alloc_need            (plan_alloc_need),
       .plan_free_need             (plan_free_need),
       .free_bank                  (free_bank),
+      .plan_free_path             (plan_free_path),
       .plan_free_ptr              (plan_free_ptr),
       .plan_free_size             (plan_free_size),
       .plan_free_refill           (plan_free_refill),
@@ -256,11 +262,33 @@ module brl_lpm_upd
     end
   end
 
+  // Reserved pointers. A node bank's entry holds the walk's path address until
+  // the bank gets a new array, which is how a collapse finds what it frees.
   always_ff @(posedge clk) begin
+    if (pipe_lpmupd_walk_node_valid) begin
+      ptr_q[pipe_lpmupd_walk_node.level] <= ALLOC_PTR_W'(pipe_lpmupd_walk_node.addr);
+    end
     if (alloc_lpmupd_rsp_valid) begin
       ptr_q[rsp_bank] <= alloc_lpmupd_rsp.ptr;
     end
   end
+
+  // Pointer of one bank, as a one-hot AND-OR select
+  function automatic logic [ALLOC_PTR_W-1:0] bank_ptr(
+      input logic [ALLOC_BANKS-1:0][ALLOC_PTR_W-1:0] ptrs, input logic [ALLOC_BANK_W-1:0] bank);
+    logic [ALLOC_PTR_W-1:0] ptr;
+    ptr = '0;
+    for (int b = 0; b < ALLOC_BANKS; b++) begin
+      ptr = ptr | (ptrs[b] & {ALLOC_PTR_W{bank == ALLOC_BANK_W'(b)}});
+    end
+    return ptr;
+  endfunction
+
+  logic [ALLOC_PTR_W-1:0] copy_new_ptr;
+  logic [ALLOC_PTR_W-1:0] free_bank_ptr;
+
+  assign copy_new_ptr  = bank_ptr(ptr_q, plan_copy_bank);
+  assign free_bank_ptr = bank_ptr(ptr_q, free_bank);
 
   // Word of a new node at one level, built from the reserved pointers
   function automatic node_word_t grow_word(input int level);
@@ -281,9 +309,8 @@ module brl_lpm_upd
   always_comb begin
     copy_insert_node = '0;
     for (int level = 0; level < NUM_LEVELS; level++) begin
-      if (plan_copy_level == 4'(level)) begin
-        copy_insert_node = grow_word(level);
-      end
+      copy_insert_node = copy_insert_node |
+          (grow_word(level) & {$bits(node_word_t) {plan_copy_level == 4'(level)}});
     end
   end
 
@@ -307,7 +334,7 @@ module brl_lpm_upd
       .copy_level         (plan_copy_level),
       .copy_insert        (!cmd_q.del),
       .copy_old_ptr       (plan_copy_old_ptr),
-      .copy_new_ptr       (ptr_q[plan_copy_bank]),
+      .copy_new_ptr       (copy_new_ptr),
       .copy_new_size      (plan_copy_new_size),
       .copy_rank          (plan_copy_rank),
       .copy_insert_node   (copy_insert_node),
@@ -327,28 +354,29 @@ module brl_lpm_upd
   logic                      host_start;
   logic                      host_done;
   status_e                   host_status;
+  logic                      host_init_done;
   logic      [HOST_WAYS-1:0] host_valid;
-  host_acc_t [HOST_WAYS-1:0] host_acc;
-  logic      [HOST_WAYS-1:0] host_grant;
+  host_acc_t                 host_acc;
 
   assign host_start = (state_q == ST_WALK_WAIT) && pipe_lpmupd_walk_done && host_cmd;
 
   brl_lpm_host u_host (
-      .clk                        (clk),
-      .rst_n                      (rst_n),
-      .pipe_lpmupd_walk_host_valid(pipe_lpmupd_walk_host_valid),
-      .pipe_lpmupd_walk_host      (pipe_lpmupd_walk_host),
-      .host_start                 (host_start),
-      .cmd_del                    (cmd_q.del),
-      .cmd_vrf                    (cmd_q.vrf),
-      .cmd_pfx                    (cmd_q.pfx),
-      .cmd_nh                     (cmd_q.nh),
-      .host_done                  (host_done),
-      .host_status                (host_status),
-      .host_valid                 (host_valid),
-      .host_acc                   (host_acc),
-      .host_grant                 (host_grant),
-      .pipe_upd_host_rdata        (pipe_upd_host_rdata)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .walk_host_valid    (pipe_lpmupd_walk_host_valid),
+      .walk_host_addr     (pipe_lpmupd_walk_host.addr),
+      .host_start         (host_start),
+      .cmd_del            (cmd_q.del),
+      .cmd_vrf            (cmd_q.vrf),
+      .cmd_pfx            (cmd_q.pfx),
+      .cmd_nh             (cmd_q.nh),
+      .host_done          (host_done),
+      .host_status        (host_status),
+      .host_init_done     (host_init_done),
+      .host_valid         (host_valid),
+      .host_acc           (host_acc),
+      .host_grant         (arb_lpmupd_host_grant),
+      .pipe_upd_host_rdata(pipe_upd_host_rdata)
   );
 
   // Single-word arrays of a new path
@@ -365,8 +393,8 @@ module brl_lpm_upd
     commit_node      = plan_commit_node;
     commit_root_word = plan_commit_root_word;
     if (plan_fill_child) begin
-      commit_node.child_ptr     = NODE_PTR_W'(ptr_q[plan_copy_bank]);
-      commit_root_word.node_ptr = NODE_PTR_W'(ptr_q[plan_copy_bank]);
+      commit_node.child_ptr     = NODE_PTR_W'(copy_new_ptr);
+      commit_root_word.node_ptr = NODE_PTR_W'(copy_new_ptr);
     end
     if (plan_fill_res) begin
       commit_node.res_ptr = RES_SLOT_W'(ptr_q[RES_BANK]);
@@ -393,34 +421,20 @@ module brl_lpm_upd
   assign lpmupd_alloc_free_valid = free_valid_q;
   assign lpmupd_alloc_free = free_q;
 
-  // Clearing after reset
-  logic [  ROOT_AW-1:0]              init_root_addr_q;
-  logic                              init_root_done_q;
-  logic [HOST_WAYS-1:0][HOST_AW-1:0] init_host_addr_q;
-  logic [HOST_WAYS-1:0]              init_host_done_q;
-  logic                              init_root_valid;
-  logic [HOST_WAYS-1:0]              init_host_valid;
+  // Clearing the root table after reset
+  logic [ROOT_AW-1:0] init_root_addr_q;
+  logic               init_root_done_q;
+  logic               init_root_valid;
 
   assign init_root_valid = (state_q == ST_INIT) && !init_root_done_q;
-  assign init_host_valid = (state_q == ST_INIT) ? ~init_host_done_q : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       init_root_addr_q <= '0;
       init_root_done_q <= 1'b0;
-      init_host_addr_q <= '0;
-      init_host_done_q <= '0;
-    end else begin
-      if (init_root_valid && arb_lpmupd_root_grant) begin
-        init_root_addr_q <= init_root_addr_q + 1'b1;
-        init_root_done_q <= init_root_addr_q == ROOT_AW'(ROOT_ENTRIES - 1);
-      end
-      for (int way = 0; way < HOST_WAYS; way++) begin
-        if (init_host_valid[way] && arb_lpmupd_host_grant[way]) begin
-          init_host_addr_q[way] <= init_host_addr_q[way] + 1'b1;
-          init_host_done_q[way] <= init_host_addr_q[way] == HOST_AW'(HOST_BUCKETS - 1);
-        end
-      end
+    end else if (init_root_valid && arb_lpmupd_root_grant) begin
+      init_root_addr_q <= init_root_addr_q + 1'b1;
+      init_root_done_q <= init_root_addr_q == ROOT_AW'(ROOT_ENTRIES - 1);
     end
   end
 
@@ -481,14 +495,8 @@ module brl_lpm_upd
 
 
     for (int way = 0; way < HOST_WAYS; way++) begin
-      lpmupd_arb_host_valid[way] = init_host_valid[way] || host_valid[way];
-      if (init_host_valid[way]) begin
-        lpmupd_arb_host[way]      = '0;
-        lpmupd_arb_host[way].we   = 1'b1;
-        lpmupd_arb_host[way].addr = init_host_addr_q[way];
-      end else begin
-        lpmupd_arb_host[way] = host_acc[way];
-      end
+      lpmupd_arb_host_valid[way] = host_valid[way];
+      lpmupd_arb_host[way]       = host_acc;
     end
   end
 
@@ -497,7 +505,6 @@ module brl_lpm_upd
   assign copy_res_grant = arb_lpmupd_res_grant && copy_res_valid;
   assign commit_grant = commit_root_sel ? arb_lpmupd_root_grant :
       ((arb_lpmupd_node_grant & commit_node_sel) != '0);
-  assign host_grant = arb_lpmupd_host_grant & ~init_host_valid;
 
   // Command sequence
   logic write_settled;
@@ -533,12 +540,12 @@ module brl_lpm_upd
         free_valid_q           <= 1'b1;
         free_q.bank            <= free_bank;
         if (state_q == ST_UNDO) begin
-          free_q.ptr <= ptr_q[free_bank];
+          free_q.ptr <= free_bank_ptr;
           free_q.size <= array_size(free_bank, plan_copy_bank, plan_copy_en, plan_copy_new_size);
           free_q.quarantine <= 1'b0;
           free_q.refill <= 1'b0;
         end else begin
-          free_q.ptr        <= plan_free_ptr;
+          free_q.ptr        <= plan_free_path ? free_bank_ptr : plan_free_ptr;
           free_q.size       <= plan_free_size;
           free_q.quarantine <= 1'b1;
           free_q.refill     <= plan_free_refill;
@@ -549,7 +556,7 @@ module brl_lpm_upd
 
       unique case (state_q)
         ST_INIT: begin
-          if (init_root_done_q && init_host_done_q == '1) begin
+          if (init_root_done_q && host_init_done) begin
             lpmupd_init_done <= 1'b1;
             state_q          <= ST_IDLE;
           end

@@ -7,7 +7,7 @@ module brl_lpm_upd_chk
 
     input logic       cmd_lpmupd_valid,
     // verilator lint_off UNUSEDSIGNAL
-    // Only the family and length of a command tell us whether it is a host route.
+    // Only the kind, family and length of a command matter here.
     input route_cmd_t cmd_lpmupd_cmd,
     // verilator lint_on UNUSEDSIGNAL
     input logic       lpmupd_cmd_ready,
@@ -64,17 +64,23 @@ module brl_lpm_upd_chk
   // Command in progress
   logic active_q;
   logic host_cmd_q;
+  logic del_cmd_q;
+  logic [LEN_W-1:0] len_q;
   logic walk_busy_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q    <= 1'b0;
       host_cmd_q  <= 1'b0;
+      del_cmd_q   <= 1'b0;
+      len_q       <= '0;
       walk_busy_q <= 1'b0;
     end else begin
       if (cmd_accept) begin
         active_q   <= 1'b1;
         host_cmd_q <= (cmd_lpmupd_cmd.fam == FAM_V6) && (cmd_lpmupd_cmd.len == LEN_W'(ADDR_W));
+        del_cmd_q  <= cmd_lpmupd_cmd.del;
+        len_q      <= cmd_lpmupd_cmd.len;
       end else if (done_accept) begin
         active_q <= 1'b0;
       end
@@ -236,6 +242,28 @@ module brl_lpm_upd_chk
     end
   end
 
+  // Node arrays freed and host buckets written by the command
+  logic [4:0] node_frees_q;
+  logic [4:0] host_writes_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      node_frees_q  <= '0;
+      host_writes_q <= '0;
+    end else if (cmd_accept) begin
+      node_frees_q  <= '0;
+      host_writes_q <= '0;
+    end else begin
+      if (free_accept && lpmupd_alloc_free.quarantine &&
+          lpmupd_alloc_free.bank != ALLOC_BANK_W'(RES_BANK) && node_frees_q != '1) begin
+        node_frees_q <= node_frees_q + 1'b1;
+      end
+      if (host_write != '0 && host_writes_q != '1) begin
+        host_writes_q <= host_writes_q + 1'b1;
+      end
+    end
+  end
+
   // Handshakes hold until taken
   root_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -352,6 +380,48 @@ module brl_lpm_upd_chk
   ok_host_written :
   assert property (@(posedge clk) disable iff (!rst_n)
     done_accept && host_cmd_q && lpmupd_cmd_done_status == STATUS_OK |-> host_written_q);
+
+  // Every free is taken before the completion
+  frees_before_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lpmupd_cmd_done_valid |-> !lpmupd_alloc_free_valid);
+
+  // Lengths, collapses and host moves seen in completed commands
+  logic done_ok;
+
+  assign done_ok = done_accept && lpmupd_cmd_done_status == STATUS_OK;
+
+  cov_len_0 :
+  cover property (@(posedge clk) disable iff (!rst_n) done_ok && len_q == '0);
+
+  cov_len_1_to_4 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    done_ok && len_q >= LEN_W'(1) && len_q <= LEN_W'(4));
+
+  cov_len_level_boundary :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    done_ok && len_q[1:0] == 2'b00 && len_q >= LEN_W'(8) && len_q <= LEN_W'(60));
+
+  cov_len_32 :
+  cover property (@(posedge clk) disable iff (!rst_n) done_ok && len_q == LEN_W'(32));
+
+  cov_len_64 :
+  cover property (@(posedge clk) disable iff (!rst_n) done_ok && len_q == LEN_W'(64));
+
+  cov_len_128 :
+  cover property (@(posedge clk) disable iff (!rst_n) done_ok && host_cmd_q);
+
+  cov_collapse_one :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    done_ok && del_cmd_q && !host_cmd_q && node_frees_q == 5'd1);
+
+  cov_collapse_several :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    done_ok && del_cmd_q && !host_cmd_q && node_frees_q >= 5'd2);
+
+  cov_host_cuckoo_move :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    done_ok && host_cmd_q && !del_cmd_q && host_writes_q >= 5'd2);
 
 endmodule
 

@@ -696,14 +696,13 @@ module tb_lpm_upd;
 
   // Host routes whose buckets collide in a few buckets of each way, so that
   // adds need cuckoo moves and the last ones find the table full
-  task automatic test_host_chains(input int count);
+  task automatic test_host_chains(input int count, input int buckets, input int least_writes,
+                                  input bit expect_full);
     logic [ADDR_W-1:0] addrs[$];
     status_e status;
     int vrf;
     int full_before;
-    int buckets;
     vrf = 7;
-    buckets = HOST_BUCKETS > 1024 ? 64 : 4;
     while (addrs.size() < count) begin
       logic [ADDR_W-1:0] addr;
       addr = {$urandom, $urandom, $urandom, $urandom};
@@ -719,11 +718,13 @@ module tb_lpm_upd;
     most_host_writes = 0;
     foreach (addrs[i]) route(1'b0, vrf, FAM_V6, ADDR_W, addrs[i], 20'(i), status);
     allow_full = 0;
-    $display("host chains: longest add wrote %0d buckets, %0d adds found the table full",
-             most_host_writes, status_count[STATUS_TABLE_FULL] - full_before);
-    if (HOST_BUCKETS <= 1024
-        && (most_host_writes < 2 || status_count[STATUS_TABLE_FULL] == full_before)) begin
-      $display("ERROR: host adds made no cuckoo move or never found the table full");
+    $display(
+        "host chains in %0d buckets: longest add wrote %0d buckets, %0d adds found the table full",
+        buckets, most_host_writes, status_count[STATUS_TABLE_FULL] - full_before);
+    if (most_host_writes < least_writes ||
+        (expect_full && status_count[STATUS_TABLE_FULL] == full_before)) begin
+      $display("ERROR: host adds wrote at most %0d buckets or never found the table full",
+               most_host_writes);
       errors++;
     end
     foreach (addrs[i]) route(1'b1, vrf, FAM_V6, ADDR_W, addrs[i], '0, status);
@@ -761,7 +762,13 @@ module tb_lpm_upd;
     test_corners();
     test_random(400);
     test_fill_then_delete();
-    test_host_chains(40);
+    if (HOST_BUCKETS <= 1024) begin
+      test_host_chains(40, 4, 2, 1'b1);
+      test_host_chains(140, 16, 4, 1'b1);
+    end else begin
+      // Collisions are too rare in the large ways to crowd them here
+      test_host_chains(40, 64, 1, 1'b0);
+    end
 
     $display("commands %0d: ok %0d, table full %0d, not found %0d, duplicate %0d", commands,
              status_count[STATUS_OK], status_count[STATUS_TABLE_FULL],
