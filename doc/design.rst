@@ -122,6 +122,43 @@ handshake (``route_cmd_t``, addresses already normalized and host bits beyond
 the length cleared). The engine runs one command at a time and answers with
 ``lpmupd_cmd_done_valid`` and a status, held until ``cmd_lpmupd_done_ready``.
 
+A command walks, plans, reserves every new array, writes the new arrays,
+commits with one word write, and then frees the old arrays. While the walk
+runs, the planner (``brl_lpm_plan``) keeps only two node words: the deepest one
+on the path, and the deepest one above the target that would survive a
+collapse (it holds a prefix or at least two children). The address of every
+node on the path goes into the engine's pointer register for that bank, where
+a collapse later finds the single-word arrays it frees. Two registered steps
+after the walk give the status, the banks to reserve and free, the one array
+to copy and the commit word. No node word on the path is read twice.
+
+The one array copy (``brl_lpm_copy``) is streamed. For each word of the new
+array we read the old word that feeds it and write it to the new array, with
+the new entry written at its rank on an add and the removed one skipped on a
+delete. A result array may start in any lane, in its old place and in its new
+one, so a new result word can draw on two old words. The copy therefore keeps
+the last two old words it read and reads the next one only when the new word
+needs it. A copy of n words costs about n reads and n writes in its bank. The
+single-word nodes and the one-slot result array of a new path go to their own
+banks at the same time, and the commit waits until every one of these writes
+has been performed. The engine assumes only that an array it reserves is
+contiguous (words in a node bank, slots in the result bank), which holds
+because no array crosses a page.
+
+Host routes (``brl_lpm_host``) take only the two bucket addresses from the
+walk. The engine reads both buckets and compares them one entry per clock, so
+one comparator serves all eight entries. An add or delete then changes one
+entry of a bucket and writes the bucket back. The way-1 bucket is still held
+after the compare, and a way-0 bucket is read again with the entry merged in
+as the read data is registered. When both buckets are full, the search
+follows one path of at most ``MOVE_BOUND`` moves and keeps only the bucket
+index and slot of each step. The moves then run from the free end backwards.
+Each move reads the bucket the entry leaves, then the bucket it enters with
+the entry merged in, and writes that bucket. The old copy is overwritten only
+by the next move, which starts after the write of the new copy was performed,
+so the entry can be found at every clock. After reset the same module clears
+both host ways.
+
 The allocator serves one request at a time (``alloc_req_t``: bank 0 to 15 for
 the node banks, 16 for the result bank, a size in words or slots, and whether a
 delete asks). The answer comes some cycles later as ``alloc_lpmupd_rsp_valid``

@@ -1,11 +1,10 @@
-// IPv6 /128 routes in the two host ways for brl_lpm_upd. The walk tells us
-// which entries match and which are free, and an add or delete then re-reads
-// its bucket and writes it back with one entry changed. When both buckets are
-// full we search one cuckoo path of at most MOVE_BOUND moves, keeping only the
-// bucket index and slot of every step, and then run the moves from the free end
-// back to the new entry, re-reading each bucket and writing every entry into
-// its new bucket before its old copy is overwritten. After reset the module
-// clears both ways before it takes a command.
+// IPv6 /128 routes in the two host ways for brl_lpm_upd. We read both buckets
+// at the walk's addresses and compare them one entry per clock, and an add or
+// delete then writes one bucket back with one entry changed. When both buckets
+// are full we search one cuckoo path of at most MOVE_BOUND moves, keeping only
+// the bucket index and slot of every step, and then run the moves from the free
+// end back to the new entry. Each move re-reads its buckets, and an entry is
+// written into its new bucket before its old copy is overwritten.
 module brl_lpm_host
   import brl_pkg::*;
 (
