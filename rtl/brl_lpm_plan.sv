@@ -1,9 +1,9 @@
 // Route command planner for brl_lpm_upd. While the walk runs we keep only the
-// deepest node and the deepest node that would survive a collapse. The engine
-// keeps the address of every node on the path. After the walk, two registered
-// steps decide
-// whether the command is a duplicate or a miss, which arrays it reserves and
-// frees, how its one array copy runs and which word it commits.
+// deepest node and the deepest node that would survive a collapse, and the
+// engine keeps the address of every node on the path. After the walk, two
+// registered steps decide whether the command is a duplicate or a miss, which
+// arrays it reserves and frees, how its one array copy runs and which word it
+// commits.
 module brl_lpm_plan
   import brl_pkg::*;
 (
