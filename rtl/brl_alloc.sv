@@ -1,8 +1,10 @@
-// Array allocator for the node banks and the result bank. We keep a LIFO free
-// list per bank and size, linked through the first word of each free block,
-// and serve one request at a time from the own-size list, the bump space or a
-// split of the smallest larger block. Freed arrays wait in a quarantine FIFO
-// for a full lookup latency before they rejoin a list or refill the delete reserve.
+// Array allocator of the node banks and the result bank. Every bank is cut into
+// pages of 32 granules, and each page with free room sits on its bank's list
+// for the longest free run in its free map. An allocation takes the head page
+// of the smallest class that fits and a release sets its bits in the map, so
+// free neighbours merge by construction. Maps, links, list heads and the delete
+// reserve live in our own RAMs, and freed arrays wait out a full lookup
+// latency in a quarantine FIFO before they reach a map.
 module brl_alloc
   import brl_pkg::*;
 (
@@ -19,29 +21,133 @@ module brl_alloc
     input  alloc_free_t lpmupd_alloc_free,
     output logic        alloc_lpmupd_free_ready,
 
-    output logic      [NUM_LEVELS-1:0] alloc_arb_node_valid,
-    output node_acc_t [NUM_LEVELS-1:0] alloc_arb_node,
-    input  logic      [NUM_LEVELS-1:0] arb_alloc_node_grant,
-    output logic                       alloc_arb_res_valid,
-    output res_acc_t                   alloc_arb_res,
-    input  logic                       arb_alloc_res_grant,
-
-    input node_word_t [NUM_LEVELS-1:0] pipe_upd_node_rdata,
-    input res_word_t                   pipe_upd_res_rdata,
-
     output alloc_free_words_t alloc_cmd_free_words,
+    output alloc_class_t      alloc_cmd_largest_class,
     output logic              alloc_busy
 );
 
+  localparam int OFFSET_W = $clog2(PAGE_GRANULES);
+  localparam int LOCAL_PAGE_W = ALLOC_PTR_W - OFFSET_W;
+  localparam int FRESH_W = LOCAL_PAGE_W + 1;
+  localparam int FREE_W = ALLOC_PTR_W + 1;
+  localparam int HEAD_DEPTH = ALLOC_BANKS * PAGE_GRANULES;
+  localparam int HEAD_AW = $clog2(HEAD_DEPTH);
+
   // A delete that collapses a long path frees more arrays than this at once,
   // and the extra frees simply wait on free ready.
-  localparam int QUARANTINE_DEPTH = 16;
+  localparam int QUARANTINE_DEPTH = 8;
   localparam int QUARANTINE_COUNT_W = $clog2(QUARANTINE_DEPTH + 1);
 
   // The stamp only has to span the quarantine. A head that waits long enough
   // for the age to wrap looks younger, which delays its release but never
   // shortens it.
   localparam int STAMP_W = $clog2(QUARANTINE_CLOCKS) + 2;
+
+  // Bank geometry
+  typedef int bank_table_t[ALLOC_BANKS];
+  typedef int layout_t[PAGE_GRANULES];
+
+  function automatic int bank_granules(input int bank);
+    return bank == RES_BANK ? RES_WORDS * RES_LANES : LEVEL_DEPTH[bank%NUM_LEVELS];
+  endfunction
+
+  function automatic bank_table_t bank_first_pages();
+    bank_table_t first;
+    int pages;
+    pages = 0;
+    for (int b = 0; b < ALLOC_BANKS; b++) begin
+      first[b] = pages;
+      pages += bank_granules(b) / PAGE_GRANULES;
+    end
+    return first;
+  endfunction
+
+  function automatic bank_table_t bank_page_counts();
+    bank_table_t count;
+    for (int b = 0; b < ALLOC_BANKS; b++) begin
+      count[b] = bank_granules(b) / PAGE_GRANULES;
+    end
+    return count;
+  endfunction
+
+  localparam bank_table_t BANK_FIRST_PAGE = bank_first_pages();
+  localparam bank_table_t BANK_PAGES = bank_page_counts();
+  localparam int TOTAL_PAGES = BANK_FIRST_PAGE[ALLOC_BANKS-1] + BANK_PAGES[ALLOC_BANKS-1];
+  localparam int PAGE_W = $clog2(TOTAL_PAGES);
+
+  // Delete reserve layout. Blocks go largest first into the first page with
+  // room, which packs sizes 1 to 15 and 1 to 29 with only the last page short.
+  function automatic layout_t reserve_layout(input int sizes);
+    layout_t offset;
+    int      used   [PAGE_GRANULES];
+    logic    placed;
+    for (int p = 0; p < PAGE_GRANULES; p++) begin
+      offset[p] = 0;
+      used[p]   = 0;
+    end
+    for (int s = sizes - 1; s >= 1; s--) begin
+      placed = 1'b0;
+      for (int p = 0; p < PAGE_GRANULES; p++) begin
+        if (!placed && used[p] + s <= PAGE_GRANULES) begin
+          offset[s-1] = p * PAGE_GRANULES + used[p];
+          used[p] += s;
+          placed = 1'b1;
+        end
+      end
+    end
+    return offset;
+  endfunction
+
+  function automatic int reserve_end(input int sizes);
+    layout_t offset;
+    int      last;
+    offset = reserve_layout(sizes);
+    last   = 0;
+    for (int s = 1; s < sizes; s++) begin
+      if (offset[s-1] + s > last) begin
+        last = offset[s-1] + s;
+      end
+    end
+    return last;
+  endfunction
+
+  localparam layout_t NODE_LAYOUT = reserve_layout(MAX_CHILD_ARRAY);
+  localparam layout_t RES_LAYOUT = reserve_layout(MAX_RES_ARRAY);
+  localparam int NODE_RESERVE = MAX_CHILD_ARRAY * (MAX_CHILD_ARRAY - 1) / 2;
+  localparam int RES_RESERVE = MAX_RES_ARRAY * (MAX_RES_ARRAY - 1) / 2;
+  localparam int NODE_RESERVE_PAGES = (NODE_RESERVE + PAGE_GRANULES - 1) / PAGE_GRANULES;
+  localparam int RES_RESERVE_PAGES = (RES_RESERVE + PAGE_GRANULES - 1) / PAGE_GRANULES;
+  localparam int NODE_TAIL = NODE_RESERVE - (NODE_RESERVE_PAGES - 1) * PAGE_GRANULES;
+  localparam int RES_TAIL = RES_RESERVE - (RES_RESERVE_PAGES - 1) * PAGE_GRANULES;
+
+  if (reserve_end(
+          MAX_CHILD_ARRAY
+      ) != NODE_RESERVE || reserve_end(
+          MAX_RES_ARRAY
+      ) != RES_RESERVE) begin : g_layout_check
+    $error("the delete reserve must pack with only its last page short");
+  end
+
+  for (genvar b = 0; b < ALLOC_BANKS; b++) begin : g_bank_check
+    if (BANK_PAGES[b] <= (b == RES_BANK ? RES_RESERVE_PAGES : NODE_RESERVE_PAGES)) begin : g_small
+      $error("a bank must hold its delete reserve and one more page");
+    end
+  end
+
+  typedef struct packed {
+    logic              valid;
+    logic [PAGE_W-1:0] page;
+  } link_t;
+
+  typedef struct packed {
+    logic [OFFSET_W-1:0]      longest_pos;
+    logic [PAGE_GRANULES-1:0] free_map;
+  } page_map_t;
+
+  typedef struct packed {
+    logic                   valid;
+    logic [ALLOC_PTR_W-1:0] ptr;
+  } reserve_t;
 
   typedef struct packed {
     logic [ALLOC_BANK_W-1:0] bank;
@@ -52,87 +158,115 @@ module brl_alloc
     logic [STAMP_W-1:0]      stamp;
   } quarantine_entry_t;
 
-  typedef struct packed {
-    logic                    own_valid;
-    logic [ALLOC_PTR_W-1:0]  own_ptr;
-    logic                    reserve_valid;
-    logic [ALLOC_PTR_W-1:0]  reserve_ptr;
-    logic                    bump_fits;
-    logic [ALLOC_PTR_W-1:0]  bump_ptr;
-    logic                    split_valid;
-    logic [ALLOC_SIZE_W-1:0] split_size;
-    logic [ALLOC_PTR_W-1:0]  split_ptr;
-    logic                    refill_valid;
-    logic [ALLOC_SIZE_W-1:0] refill_size;
-    logic                    waiting;
-  } plan_t;
-
-  typedef enum logic [2:0] {
+  typedef enum logic [4:0] {
+    ST_INIT,
     ST_IDLE,
-    ST_PLAN,
-    ST_ACT,
-    ST_READ,
-    ST_READ_DATA,
-    ST_PUSH_PREP,
-    ST_WRITE,
-    ST_WAIT
+    ST_SELECT,
+    ST_RESERVE_READ,
+    ST_RESERVE_TAKE,
+    ST_WAIT,
+    ST_REFILL_READ,
+    ST_REFILL,
+    ST_HEAD_READ,
+    ST_PAGE_READ,
+    ST_PAGE_DATA,
+    ST_MASK,
+    ST_RUN_OLD,
+    ST_RUN_NEW,
+    ST_UNLINK,
+    ST_LINK_READ,
+    ST_LINK_WRITE,
+    ST_LINK_BACK
   } state_e;
 
   state_e                                     state_q;
   state_e                                     state_d;
 
-  // Current operation
+  // Operation
   alloc_req_t                                 req_q;
   logic                                       req_pending_q;
+  logic                                       fallback_q;
+  logic                                       release_q;
+  logic              [      ALLOC_BANK_W-1:0] rel_bank_q;
   logic              [       ALLOC_PTR_W-1:0] rel_ptr_q;
   logic              [      ALLOC_SIZE_W-1:0] rel_size_q;
-  logic                                       rel_refill_q;
-  logic                                       op_release_q;
-  logic              [      ALLOC_BANK_W-1:0] query_bank_q;
-  logic              [      ALLOC_SIZE_W-1:0] query_size_q;
-  plan_t                                      plan_q;
-  plan_t                                      plan;
-  logic              [      ALLOC_SIZE_W-1:0] pop_size_q;
-  logic              [       ALLOC_PTR_W-1:0] push_ptr_q;
-  logic              [      ALLOC_SIZE_W-1:0] push_size_q;
-
+  logic              [      ALLOC_BANK_W-1:0] bank;
+  logic              [      ALLOC_SIZE_W-1:0] size;
   logic                                       req_accept;
   logic                                       release_start;
-  logic                                       replan_request;
-  logic                                       load_plan;
-  logic                                       set_pop_size;
-  logic              [      ALLOC_SIZE_W-1:0] pop_size_d;
-  logic                                       set_push;
-  logic              [       ALLOC_PTR_W-1:0] push_ptr_d;
-  logic              [      ALLOC_SIZE_W-1:0] push_size_d;
 
-  // Link access
-  logic                                       acc_valid_q;
-  logic                                       acc_we_q;
-  logic              [       ALLOC_PTR_W-1:0] acc_ptr_q;
-  logic              [       ALLOC_PTR_W-1:0] acc_link_q;
-  logic                                       acc_start;
-  logic                                       acc_start_we;
-  logic              [       ALLOC_PTR_W-1:0] acc_start_ptr;
-  logic              [       ALLOC_PTR_W-1:0] acc_start_link;
-  logic                                       acc_granted;
-  logic              [       ALLOC_PTR_W-1:0] link_rdata;
-  logic                                       link_next_valid;
+  // Page under work
+  logic              [            PAGE_W-1:0] page_q;
+  logic              [          OFFSET_W-1:0] pos_q;
+  logic              [     PAGE_GRANULES-1:0] map_q;
+  link_t                                      prev_q;
+  link_t                                      next_q;
+  logic              [            PAGE_W-1:0] head_page_q;
+  logic              [           CLASS_W-1:0] class_old_q;
+  logic              [          OFFSET_W-1:0] new_index_q;
+  logic              [           CLASS_W-1:0] run_longest;
+  logic              [          OFFSET_W-1:0] run_pos;
+  logic              [     PAGE_GRANULES-1:0] span_mask;
+  logic                                       moving;
+
+  // Bank state
+  logic              [     PAGE_GRANULES-1:0] class_vec_q    [ALLOC_BANKS];
+  logic              [           FRESH_W-1:0] fresh_pages    [ALLOC_BANKS];
+  logic              [            FREE_W-1:0] free_counts    [ALLOC_BANKS];
+  logic              [           CLASS_W-1:0] largest_q      [ALLOC_BANKS];
+  logic              [     PAGE_GRANULES-1:0] class_vec;
+  logic              [     PAGE_GRANULES-1:0] class_vec_next;
+  logic              [           FRESH_W-1:0] fresh;
+  logic                                       fresh_left;
+  logic              [           FRESH_W-1:0] fresh_end;
+  logic              [            PAGE_W-1:0] first_page;
+  logic                                       class_set;
+  logic                                       class_clear;
+  logic              [          OFFSET_W-1:0] class_index;
+  logic                                       fresh_take;
+  logic              [     PAGE_GRANULES-1:0] fit;
+  logic                                       fit_found;
+  logic              [          OFFSET_W-1:0] fit_index;
+  logic                                       reserve_try;
+
+  // Initialization
+  logic              [      ALLOC_BANK_W-1:0] init_bank_q;
+  logic              [          OFFSET_W-1:0] init_index_q;
+  logic                                       init_res;
+  logic                                       init_last;
+
+  // RAM ports
+  logic                                       map_en;
+  logic                                       map_we;
+  logic              [            PAGE_W-1:0] map_addr;
+  page_map_t                                  map_wdata;
+  page_map_t                                  map_rdata;
+  logic                                       next_en;
+  logic                                       next_we;
+  logic              [            PAGE_W-1:0] next_addr;
+  link_t                                      next_wdata;
+  link_t                                      next_rdata;
+  logic                                       prev_en;
+  logic                                       prev_we;
+  logic              [            PAGE_W-1:0] prev_addr;
+  link_t                                      prev_wdata;
+  link_t                                      prev_rdata;
+  logic                                       head_en;
+  logic                                       head_we;
+  logic              [           HEAD_AW-1:0] head_addr;
+  logic              [            PAGE_W-1:0] head_wdata;
+  logic              [            PAGE_W-1:0] head_rdata;
+  logic                                       reserve_en;
+  logic                                       reserve_we;
+  logic              [           HEAD_AW-1:0] reserve_addr;
+  reserve_t                                   reserve_wdata;
+  reserve_t                                   reserve_rdata;
 
   // Response
   logic                                       respond;
   alloc_rsp_t                                 respond_rsp;
   logic                                       rsp_valid_q;
   alloc_rsp_t                                 rsp_q;
-
-  // Bank updates
-  logic                                       pop_valid;
-  logic                                       push_valid;
-  logic                                       reserve_take;
-  logic                                       reserve_fill;
-  logic                                       bump_take;
-  logic              [      ALLOC_SIZE_W-1:0] update_size;
-  logic              [       ALLOC_PTR_W-1:0] update_ptr;
 
   // Quarantine
   logic              [           STAMP_W-1:0] now_q;
@@ -141,34 +275,33 @@ module brl_alloc
   quarantine_entry_t                          head_entry;
   logic                                       fifo_empty;
   logic                                       fifo_full;
-  // The per-bank counts below say more than the FIFO count, which is left unused
+  // Empty and full say all we need
   /* verilator lint_off UNUSEDSIGNAL */
   logic              [QUARANTINE_COUNT_W-1:0] fifo_count;
   /* verilator lint_on UNUSEDSIGNAL */
   logic              [           STAMP_W-1:0] head_age;
   logic                                       head_ripe;
-  logic              [QUARANTINE_COUNT_W-1:0] bank_quarantine_q [ALLOC_BANKS];
 
-  // Bank views, widened to the common pointer width
-  logic                                       bank_own_valid    [ALLOC_BANKS];
-  logic              [       ALLOC_PTR_W-1:0] bank_own_ptr      [ALLOC_BANKS];
-  logic                                       bank_reserve_valid[ALLOC_BANKS];
-  logic              [       ALLOC_PTR_W-1:0] bank_reserve_ptr  [ALLOC_BANKS];
-  logic                                       bank_bump_fits    [ALLOC_BANKS];
-  logic              [       ALLOC_PTR_W-1:0] bank_bump_ptr     [ALLOC_BANKS];
-  logic                                       bank_split_valid  [ALLOC_BANKS];
-  logic              [      ALLOC_SIZE_W-1:0] bank_split_size   [ALLOC_BANKS];
-  logic              [       ALLOC_PTR_W-1:0] bank_split_ptr    [ALLOC_BANKS];
-  logic                                       bank_refill_valid [ALLOC_BANKS];
-  logic              [      ALLOC_SIZE_W-1:0] bank_refill_size  [ALLOC_BANKS];
+  function automatic logic [HEAD_AW-1:0] class_addr(input logic [ALLOC_BANK_W-1:0] bank_index,
+                                                    input logic [OFFSET_W-1:0] index);
+    return HEAD_AW'(bank_index) * HEAD_AW'(PAGE_GRANULES) + HEAD_AW'(index);
+  endfunction
 
-  if (RES_SLOT_W > NH_W) begin : g_link_width_check
-    $error("a result slot pointer must fit one result lane");
-  end
+  // Granules below a bound, 0 to 32
+  function automatic logic [PAGE_GRANULES-1:0] below(input logic [OFFSET_W:0] bound);
+    logic [PAGE_GRANULES-1:0] bits;
+    for (int i = 0; i < PAGE_GRANULES; i++) begin
+      bits[i] = (OFFSET_W + 1)'(i) < bound;
+    end
+    return bits;
+  endfunction
 
   // Quarantine FIFO
-  assign free_accept = lpmupd_alloc_free_valid && !fifo_full;
-  assign alloc_lpmupd_free_ready = !fifo_full;
+  assign free_accept = lpmupd_alloc_free_valid && alloc_lpmupd_free_ready;
+
+  // Free ready drops while a response updates a free count, so that every
+  // clock changes at most one count.
+  assign alloc_lpmupd_free_ready = !fifo_full && state_q != ST_INIT && !rsp_valid_q;
 
   always_comb begin
     free_entry.bank       = lpmupd_alloc_free.bank;
@@ -206,262 +339,310 @@ module brl_alloc
     end
   end
 
-  // Entries per bank, so that an allocation knows whether waiting can help
-  for (genvar b = 0; b < ALLOC_BANKS; b++) begin : g_bank_quarantine
-    logic enter;
-    logic leave;
-
-    assign enter = free_accept && int'(lpmupd_alloc_free.bank) == b;
-    assign leave = release_start && int'(head_entry.bank) == b;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        bank_quarantine_q[b] <= '0;
-      end else if (enter != leave) begin
-        bank_quarantine_q[b] <= enter ? bank_quarantine_q[b] + 1'b1 : bank_quarantine_q[b] - 1'b1;
-      end
-    end
-  end
-
-  // Per-bank state
-  for (genvar b = 0; b < ALLOC_BANKS; b++) begin : g_bank
-    localparam bit IS_RES = b == RES_BANK;
-    localparam int DEPTH = IS_RES ? RES_WORDS * RES_LANES : LEVEL_DEPTH[b%NUM_LEVELS];
-    localparam int SIZES = IS_RES ? MAX_RES_ARRAY : MAX_CHILD_ARRAY;
-    localparam int PTR_W = IS_RES ? RES_SLOT_W : NODE_PTR_W;
-
-    logic             selected;
-    logic             taken;
-    logic             freed;
-    logic [PTR_W-1:0] own_ptr;
-    logic [PTR_W-1:0] reserve_ptr;
-    logic [PTR_W-1:0] bump_ptr;
-    logic [PTR_W-1:0] split_ptr;
-
-    assign selected = int'(query_bank_q) == b;
-    assign taken    = rsp_valid_q && rsp_q.ok && int'(req_q.bank) == b;
-    assign freed    = free_accept && int'(lpmupd_alloc_free.bank) == b;
-
-    brl_alloc_bank #(
-        .DEPTH(DEPTH),
-        .SIZES(SIZES),
-        .PTR_W(PTR_W)
-    ) u_bank (
-        .clk              (clk),
-        .rst_n            (rst_n),
-        .query_size       (query_size_q),
-        .own_valid        (bank_own_valid[b]),
-        .own_ptr          (own_ptr),
-        .reserve_valid    (bank_reserve_valid[b]),
-        .reserve_ptr      (reserve_ptr),
-        .bump_fits        (bank_bump_fits[b]),
-        .bump_ptr         (bump_ptr),
-        .split_valid      (bank_split_valid[b]),
-        .split_size       (bank_split_size[b]),
-        .split_ptr        (split_ptr),
-        .refill_valid     (bank_refill_valid[b]),
-        .refill_size      (bank_refill_size[b]),
-        .pop_valid        (pop_valid && selected),
-        .push_valid       (push_valid && selected),
-        .reserve_take     (reserve_take && selected),
-        .reserve_fill     (reserve_fill && selected),
-        .bump_take        (bump_take && selected),
-        .update_size      (update_size),
-        .update_ptr       (update_ptr[PTR_W-1:0]),
-        .update_link_valid(link_next_valid),
-        .taken_valid      (taken),
-        .taken_size       (req_q.size),
-        .freed_valid      (freed),
-        .freed_size       (lpmupd_alloc_free.size),
-        .free_words       (alloc_cmd_free_words[b])
-    );
-
-    assign bank_own_ptr[b]     = ALLOC_PTR_W'(own_ptr);
-    assign bank_reserve_ptr[b] = ALLOC_PTR_W'(reserve_ptr);
-    assign bank_bump_ptr[b]    = ALLOC_PTR_W'(bump_ptr);
-    assign bank_split_ptr[b]   = ALLOC_PTR_W'(split_ptr);
-  end
-
-  // Selected bank
+  // Current bank and size
   always_comb begin
-    plan = '0;
+    if (state_q == ST_INIT) begin
+      bank = init_bank_q;
+    end else if (release_q) begin
+      bank = rel_bank_q;
+    end else begin
+      bank = req_q.bank;
+    end
+    size = release_q ? rel_size_q : req_q.size;
+  end
+
+  always_comb begin
+    class_vec  = '0;
+    fresh      = '0;
+    first_page = '0;
+    fresh_end  = '0;
     for (int b = 0; b < ALLOC_BANKS; b++) begin
-      if (int'(query_bank_q) == b) begin
-        plan.own_valid     = bank_own_valid[b];
-        plan.own_ptr       = bank_own_ptr[b];
-        plan.reserve_valid = bank_reserve_valid[b];
-        plan.reserve_ptr   = bank_reserve_ptr[b];
-        plan.bump_fits     = bank_bump_fits[b];
-        plan.bump_ptr      = bank_bump_ptr[b];
-        plan.split_valid   = bank_split_valid[b];
-        plan.split_size    = bank_split_size[b];
-        plan.split_ptr     = bank_split_ptr[b];
-        plan.refill_valid  = bank_refill_valid[b];
-        plan.refill_size   = bank_refill_size[b];
-        plan.waiting       = bank_quarantine_q[b] != '0;
+      if (int'(bank) == b) begin
+        class_vec  = class_vec_q[b];
+        fresh      = fresh_pages[b];
+        first_page = PAGE_W'(BANK_FIRST_PAGE[b]);
+        fresh_end  = FRESH_W'(BANK_PAGES[b]);
       end
     end
   end
+
+  assign fresh_left = fresh != fresh_end;
+
+  // Smallest class at or above the size
+  always_comb begin
+    for (int i = 0; i < PAGE_GRANULES; i++) begin
+      fit[i] = class_vec[i] && (ALLOC_SIZE_W + 1)'(i) >= (ALLOC_SIZE_W + 1)'(size) - 1'b1;
+    end
+    fit_found = |fit;
+    fit_index = '0;
+    for (int i = PAGE_GRANULES - 1; i >= 0; i--) begin
+      if (fit[i]) begin
+        fit_index = OFFSET_W'(i);
+      end
+    end
+  end
+
+  assign reserve_try = req_q.for_delete && !fallback_q
+      && int'(req_q.size) < (bank == ALLOC_BANK_W'(RES_BANK) ? MAX_RES_ARRAY : MAX_CHILD_ARRAY);
+
+  // Longest run of the map, two clocks after it enters
+  brl_alloc_run u_run (
+      .clk          (clk),
+      .free_map     (map_q),
+      .longest_q    (run_longest),
+      .longest_pos_q(run_pos)
+  );
+
+  assign span_mask = below(
+      (OFFSET_W + 1)'(pos_q) + (OFFSET_W + 1)'(size)
+  ) & ~below(
+      (OFFSET_W + 1)'(pos_q)
+  );
+  assign moving = run_longest != class_old_q;
+
+  // Initialization writes the delete reserve and the maps of its pages
+  assign init_res = init_bank_q == ALLOC_BANK_W'(RES_BANK);
+  assign init_last = int'(init_index_q) == (init_res ? RES_RESERVE_PAGES : NODE_RESERVE_PAGES) - 1;
 
   // Sequencer
   assign alloc_lpmupd_req_ready = state_q == ST_IDLE;
-  assign alloc_busy = (state_q != ST_IDLE) | ~fifo_empty;
   assign req_accept = lpmupd_alloc_req_valid && state_q == ST_IDLE;
+  assign alloc_busy = req_pending_q || !fifo_empty || (state_q != ST_IDLE && state_q != ST_INIT);
 
   always_comb begin
-    state_d        = state_q;
-    release_start  = 1'b0;
-    replan_request = 1'b0;
-    load_plan      = 1'b0;
-    respond        = 1'b0;
-    respond_rsp    = '0;
-    acc_start      = 1'b0;
-    acc_start_we   = 1'b0;
-    acc_start_ptr  = '0;
-    acc_start_link = '0;
-    set_pop_size   = 1'b0;
-    pop_size_d     = '0;
-    set_push       = 1'b0;
-    push_ptr_d     = '0;
-    push_size_d    = '0;
-    pop_valid      = 1'b0;
-    push_valid     = 1'b0;
-    reserve_take   = 1'b0;
-    reserve_fill   = 1'b0;
-    bump_take      = 1'b0;
-    update_size    = '0;
-    update_ptr     = '0;
+    state_d       = state_q;
+    release_start = 1'b0;
+    respond       = 1'b0;
+    respond_rsp   = '0;
+    fresh_take    = 1'b0;
+    class_set     = 1'b0;
+    class_clear   = 1'b0;
+    class_index   = '0;
+
+    map_en        = 1'b0;
+    map_we        = 1'b0;
+    map_addr      = page_q;
+    map_wdata     = '{longest_pos: run_pos, free_map: map_q};
+    next_en       = 1'b0;
+    next_we       = 1'b0;
+    next_addr     = page_q;
+    next_wdata    = next_q;
+    prev_en       = 1'b0;
+    prev_we       = 1'b0;
+    prev_addr     = page_q;
+    prev_wdata    = prev_q;
+    head_en       = 1'b0;
+    head_we       = 1'b0;
+    head_addr     = class_addr(bank, class_old_q[OFFSET_W-1:0] - 1'b1);
+    head_wdata    = next_q.page;
+    reserve_en    = 1'b0;
+    reserve_we    = 1'b0;
+    reserve_addr  = class_addr(bank, size[OFFSET_W-1:0] - 1'b1);
+    reserve_wdata = '0;
 
     unique case (state_q)
-      ST_IDLE: begin
-        if (req_accept) begin
-          state_d = ST_PLAN;
-        end else if (head_ripe) begin
-          release_start = 1'b1;
-          state_d = ST_PLAN;
+      ST_INIT: begin
+        reserve_en = 1'b1;
+        reserve_we = 1'b1;
+        reserve_addr = class_addr(bank, init_index_q);
+        reserve_wdata.valid = int'(init_index_q) + 1 < (init_res ? MAX_RES_ARRAY : MAX_CHILD_ARRAY);
+        reserve_wdata.ptr = ALLOC_PTR_W'(init_res ? RES_LAYOUT[init_index_q]
+                                                  : NODE_LAYOUT[init_index_q]);
+
+        map_addr = first_page + PAGE_W'(init_index_q);
+        map_en = int'(init_index_q) < (init_res ? RES_RESERVE_PAGES : NODE_RESERVE_PAGES);
+        map_we = 1'b1;
+        map_wdata.longest_pos = OFFSET_W'(init_res ? RES_TAIL : NODE_TAIL);
+        map_wdata.free_map = init_last ? ~below((OFFSET_W + 1)'(init_res ? RES_TAIL : NODE_TAIL)) :
+            '0;
+
+        // The short last page goes on the list of its free run
+        if (init_last && (init_res ? RES_TAIL : NODE_TAIL) != PAGE_GRANULES) begin
+          class_set   = 1'b1;
+          class_index = OFFSET_W'(PAGE_GRANULES - 1 - (init_res ? RES_TAIL : NODE_TAIL));
+          head_en     = 1'b1;
+          head_we     = 1'b1;
+          head_addr   = class_addr(bank, class_index);
+          head_wdata  = map_addr;
+          next_en     = 1'b1;
+          next_we     = 1'b1;
+          next_addr   = map_addr;
+          next_wdata  = '0;
+          prev_en     = 1'b1;
+          prev_we     = 1'b1;
+          prev_addr   = map_addr;
+          prev_wdata  = '0;
         end
-      end
 
-      ST_PLAN: begin
-        load_plan = 1'b1;
-        state_d   = ST_ACT;
-      end
-
-      ST_ACT: begin
-        if (!op_release_q) begin
-          // A delete takes its own size's list ahead of the reserve. Taking the
-          // reserve first would make the refill split the delete's freed array,
-          // and a route that flaps would break every larger block into small ones.
-          if (req_q.for_delete && plan_q.reserve_valid && !plan_q.own_valid) begin
-            reserve_take = 1'b1;
-            update_size = req_q.size;
-            respond = 1'b1;
-            respond_rsp = '{ok: 1'b1, ptr: plan_q.reserve_ptr};
-            state_d = ST_IDLE;
-          end else if (plan_q.own_valid) begin
-            acc_start = 1'b1;
-            acc_start_ptr = plan_q.own_ptr;
-            set_pop_size = 1'b1;
-            pop_size_d = req_q.size;
-            state_d = ST_READ;
-          end else if (plan_q.bump_fits) begin
-            bump_take = 1'b1;
-            update_size = req_q.size;
-            respond = 1'b1;
-            respond_rsp = '{ok: 1'b1, ptr: plan_q.bump_ptr};
-            state_d = ST_IDLE;
-          end else if (plan_q.split_valid) begin
-            acc_start = 1'b1;
-            acc_start_ptr = plan_q.split_ptr;
-            set_pop_size = 1'b1;
-            pop_size_d = plan_q.split_size;
-            state_d = ST_READ;
-          end else if (plan_q.waiting) begin
-            state_d = ST_WAIT;
-          end else begin
-            respond = 1'b1;
-            respond_rsp = '{ok: 1'b0, ptr: '0};
-            state_d = ST_IDLE;
-          end
-        end else if (rel_refill_q && plan_q.refill_valid) begin
-          reserve_fill = 1'b1;
-          update_size  = plan_q.refill_size;
-          update_ptr   = rel_ptr_q;
-          if (rel_size_q != plan_q.refill_size) begin
-            set_push    = 1'b1;
-            push_ptr_d  = rel_ptr_q + ALLOC_PTR_W'(plan_q.refill_size);
-            push_size_d = rel_size_q - plan_q.refill_size;
-            state_d     = ST_PUSH_PREP;
-          end else if (req_pending_q) begin
-            replan_request = 1'b1;
-            state_d = ST_PLAN;
-          end else begin
-            state_d = ST_IDLE;
-          end
-        end else begin
-          set_push    = 1'b1;
-          push_ptr_d  = rel_ptr_q;
-          push_size_d = rel_size_q;
-          state_d     = ST_PUSH_PREP;
-        end
-      end
-
-      ST_READ: begin
-        if (acc_granted) begin
-          state_d = ST_READ_DATA;
-        end
-      end
-
-      // The popped block goes out at once. A split pushes its remainder after
-      // the response, which is safe because the requester writes only the
-      // words it was given.
-      ST_READ_DATA: begin
-        pop_valid = 1'b1;
-        update_size = pop_size_q;
-        update_ptr = link_rdata;
-        respond = 1'b1;
-        respond_rsp = '{ok: 1'b1, ptr: acc_ptr_q};
-        if (pop_size_q != req_q.size) begin
-          set_push    = 1'b1;
-          push_ptr_d  = acc_ptr_q + ALLOC_PTR_W'(req_q.size);
-          push_size_d = pop_size_q - req_q.size;
-          state_d     = ST_PUSH_PREP;
-        end else begin
+        if (int'(init_bank_q) == ALLOC_BANKS - 1 && init_index_q == '1) begin
           state_d = ST_IDLE;
         end
       end
 
-      // The bank view follows the push size from this clock on
-      ST_PUSH_PREP: begin
-        acc_start = 1'b1;
-        acc_start_we = 1'b1;
-        acc_start_ptr = push_ptr_q;
-        acc_start_link = plan.own_valid ? plan.own_ptr : push_ptr_q;
-        state_d = ST_WRITE;
-      end
-
-      ST_WRITE: begin
-        if (acc_granted) begin
-          push_valid  = 1'b1;
-          update_size = push_size_q;
-          update_ptr  = push_ptr_q;
-          if (op_release_q && req_pending_q) begin
-            replan_request = 1'b1;
-            state_d = ST_PLAN;
-          end else begin
-            state_d = ST_IDLE;
-          end
+      ST_IDLE: begin
+        if (req_accept) begin
+          state_d = ST_SELECT;
+        end else if (head_ripe) begin
+          release_start = 1'b1;
+          state_d = head_entry.refill && head_entry.size > ALLOC_SIZE_W'(1) ? ST_REFILL_READ
+                                                                             : ST_PAGE_READ;
         end
       end
 
+      ST_SELECT: begin
+        if (reserve_try) begin
+          state_d = ST_RESERVE_READ;
+        end else if (fit_found) begin
+          state_d = ST_HEAD_READ;
+        end else if (fresh_left) begin
+          fresh_take = 1'b1;
+          state_d = ST_MASK;
+        end else if (!fifo_empty) begin
+          state_d = ST_WAIT;
+        end else begin
+          respond = 1'b1;
+          state_d = ST_IDLE;
+        end
+      end
+
+      ST_RESERVE_READ: begin
+        reserve_en = 1'b1;
+        state_d = ST_RESERVE_TAKE;
+      end
+
+      ST_RESERVE_TAKE: begin
+        if (reserve_rdata.valid) begin
+          respond = 1'b1;
+          respond_rsp = '{ok: 1'b1, ptr: reserve_rdata.ptr};
+          reserve_en = 1'b1;
+          reserve_we = 1'b1;
+          state_d = ST_IDLE;
+        end else begin
+          state_d = fifo_empty ? ST_SELECT : ST_WAIT;
+        end
+      end
+
+      // Releases go on while an allocation waits for the quarantine
       ST_WAIT: begin
         if (head_ripe) begin
           release_start = 1'b1;
-          state_d = ST_PLAN;
-        end else if (!plan.waiting) begin
-          replan_request = 1'b1;
-          state_d = ST_PLAN;
+          state_d = head_entry.refill && head_entry.size > ALLOC_SIZE_W'(1) ? ST_REFILL_READ
+                                                                             : ST_PAGE_READ;
+        end else if (fifo_empty) begin
+          state_d = ST_SELECT;
         end
+      end
+
+      // A delete shrinks its array by one granule, so the refill takes back
+      // the size below the freed array from its front.
+      ST_REFILL_READ: begin
+        reserve_en = 1'b1;
+        reserve_addr = class_addr(bank, size[OFFSET_W-1:0] - OFFSET_W'(2));
+        state_d = ST_REFILL;
+      end
+
+      ST_REFILL: begin
+        reserve_addr = class_addr(bank, size[OFFSET_W-1:0] - OFFSET_W'(2));
+        reserve_wdata = '{valid: 1'b1, ptr: rel_ptr_q};
+        reserve_en = !reserve_rdata.valid;
+        reserve_we = 1'b1;
+        state_d = ST_PAGE_READ;
+      end
+
+      ST_HEAD_READ: begin
+        head_en   = 1'b1;
+        head_addr = class_addr(bank, fit_index);
+        state_d   = ST_PAGE_READ;
+      end
+
+      ST_PAGE_READ: begin
+        map_addr = release_q ? first_page + PAGE_W'(rel_ptr_q[ALLOC_PTR_W-1:OFFSET_W]) : head_rdata;
+        map_en = 1'b1;
+        next_addr = map_addr;
+        next_en = 1'b1;
+        prev_addr = map_addr;
+        prev_en = 1'b1;
+        state_d = ST_PAGE_DATA;
+      end
+
+      ST_PAGE_DATA: begin
+        state_d = ST_MASK;
+      end
+
+      ST_MASK: begin
+        if (!release_q) begin
+          respond = 1'b1;
+          respond_rsp.ok = 1'b1;
+          respond_rsp.ptr = {LOCAL_PAGE_W'(page_q - first_page), pos_q};
+        end
+        state_d = ST_RUN_OLD;
+      end
+
+      ST_RUN_OLD: begin
+        state_d = ST_RUN_NEW;
+      end
+
+      ST_RUN_NEW: begin
+        state_d = ST_UNLINK;
+      end
+
+      ST_UNLINK: begin
+        map_en = 1'b1;
+        map_we = 1'b1;
+        if (moving && class_old_q != '0) begin
+          if (prev_q.valid) begin
+            next_en   = 1'b1;
+            next_we   = 1'b1;
+            next_addr = prev_q.page;
+          end else begin
+            head_en     = 1'b1;
+            head_we     = 1'b1;
+            class_clear = !next_q.valid;
+            class_index = class_old_q[OFFSET_W-1:0] - 1'b1;
+          end
+          prev_en   = next_q.valid;
+          prev_we   = 1'b1;
+          prev_addr = next_q.page;
+        end
+        if (moving && run_longest != '0) begin
+          state_d = ST_LINK_READ;
+        end else begin
+          state_d = req_pending_q ? ST_SELECT : ST_IDLE;
+        end
+      end
+
+      ST_LINK_READ: begin
+        head_en   = 1'b1;
+        head_addr = class_addr(bank, new_index_q);
+        state_d   = ST_LINK_WRITE;
+      end
+
+      ST_LINK_WRITE: begin
+        class_set   = 1'b1;
+        class_index = new_index_q;
+        head_en     = 1'b1;
+        head_we     = 1'b1;
+        head_addr   = class_addr(bank, class_index);
+        head_wdata  = page_q;
+        next_en     = 1'b1;
+        next_we     = 1'b1;
+        next_wdata  = '{valid: class_vec[class_index], page: head_rdata};
+        prev_en     = 1'b1;
+        prev_we     = 1'b1;
+        prev_wdata  = '0;
+        if (class_vec[class_index]) begin
+          state_d = ST_LINK_BACK;
+        end else begin
+          state_d = req_pending_q ? ST_SELECT : ST_IDLE;
+        end
+      end
+
+      ST_LINK_BACK: begin
+        prev_en    = 1'b1;
+        prev_we    = 1'b1;
+        prev_addr  = head_page_q;
+        prev_wdata = '{valid: 1'b1, page: page_q};
+        state_d    = req_pending_q ? ST_SELECT : ST_IDLE;
       end
 
       default: state_d = ST_IDLE;
@@ -470,7 +651,7 @@ module brl_alloc
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q <= ST_IDLE;
+      state_q <= ST_INIT;
     end else begin
       state_q <= state_d;
     end
@@ -481,12 +662,13 @@ module brl_alloc
     if (!rst_n) begin
       req_q         <= '0;
       req_pending_q <= 1'b0;
+      fallback_q    <= 1'b0;
+      release_q     <= 1'b0;
+      rel_bank_q    <= '0;
       rel_ptr_q     <= '0;
       rel_size_q    <= '0;
-      rel_refill_q  <= 1'b0;
-      op_release_q  <= 1'b0;
-      query_bank_q  <= '0;
-      query_size_q  <= '0;
+      init_bank_q   <= '0;
+      init_index_q  <= '0;
     end else begin
       if (req_accept) begin
         req_q <= lpmupd_alloc_req;
@@ -496,110 +678,210 @@ module brl_alloc
       end else if (respond) begin
         req_pending_q <= 1'b0;
       end
-      if (release_start) begin
-        rel_ptr_q    <= head_entry.ptr;
-        rel_size_q   <= head_entry.size;
-        rel_refill_q <= head_entry.refill;
-      end
-      if (req_accept || replan_request) begin
-        op_release_q <= 1'b0;
-      end else if (release_start) begin
-        op_release_q <= 1'b1;
-      end
       if (req_accept) begin
-        query_bank_q <= lpmupd_alloc_req.bank;
-        query_size_q <= lpmupd_alloc_req.size;
-      end else if (replan_request) begin
-        query_bank_q <= req_q.bank;
-        query_size_q <= req_q.size;
-      end else if (release_start) begin
-        query_bank_q <= head_entry.bank;
-        query_size_q <= head_entry.size;
-      end else if (set_push) begin
-        query_size_q <= push_size_d;
+        fallback_q <= 1'b0;
+      end else if (state_q == ST_RESERVE_TAKE && !reserve_rdata.valid && fifo_empty) begin
+        fallback_q <= 1'b1;
+      end
+      if (release_start) begin
+        release_q <= 1'b1;
+      end else if (req_accept || state_d == ST_SELECT) begin
+        release_q <= 1'b0;
+      end
+      if (release_start) begin
+        rel_bank_q <= head_entry.bank;
+        rel_ptr_q  <= head_entry.ptr;
+        rel_size_q <= head_entry.size;
+      end else if (state_q == ST_REFILL && !reserve_rdata.valid) begin
+        rel_ptr_q  <= rel_ptr_q + ALLOC_PTR_W'(rel_size_q) - 1'b1;
+        rel_size_q <= ALLOC_SIZE_W'(1);
+      end
+      if (state_q == ST_INIT) begin
+        init_index_q <= init_index_q + 1'b1;
+        if (init_index_q == '1) begin
+          init_bank_q <= init_bank_q + 1'b1;
+        end
       end
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      plan_q      <= '0;
-      pop_size_q  <= '0;
-      push_ptr_q  <= '0;
-      push_size_q <= '0;
-    end else begin
-      if (load_plan) begin
-        plan_q <= plan;
+  // Page registers
+  always_ff @(posedge clk) begin
+    if (state_q == ST_SELECT) begin
+      class_old_q <= fresh_take ? '0 : CLASS_W'(fit_index) + 1'b1;
+      page_q      <= first_page + PAGE_W'(fresh);
+      map_q       <= '1;
+      pos_q       <= '0;
+    end
+    if (state_q == ST_PAGE_READ) begin
+      page_q <= map_addr;
+      pos_q  <= rel_ptr_q[OFFSET_W-1:0];
+    end
+    if (state_q == ST_PAGE_DATA) begin
+      map_q  <= map_rdata.free_map;
+      prev_q <= prev_rdata;
+      next_q <= next_rdata;
+      if (!release_q) begin
+        pos_q <= map_rdata.longest_pos;
       end
-      if (set_pop_size) begin
-        pop_size_q <= pop_size_d;
-      end
-      if (set_push) begin
-        push_ptr_q  <= push_ptr_d;
-        push_size_q <= push_size_d;
-      end
+    end
+    if (state_q == ST_MASK) begin
+      map_q <= release_q ? map_q | span_mask : map_q & ~span_mask;
+    end
+    if (state_q == ST_RUN_NEW && release_q) begin
+      class_old_q <= run_longest;
+    end
+    if (state_q == ST_UNLINK) begin
+      new_index_q <= OFFSET_W'(run_longest - 1'b1);
+    end
+    if (state_q == ST_LINK_WRITE) begin
+      head_page_q <= head_rdata;
     end
   end
 
-  // Link access, held until granted
-  assign acc_granted = acc_valid_q
-      && (query_bank_q == ALLOC_BANK_W'(RES_BANK) ? arb_alloc_res_grant
-                                                  : arb_alloc_node_grant[query_bank_q[3:0]]);
+  // Class lists, fresh pages and the largest class of every bank
+  logic [FRESH_W-1:0] fresh_next;
+  logic [CLASS_W-1:0] largest_next;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      acc_valid_q <= 1'b0;
-      acc_we_q    <= 1'b0;
-      acc_ptr_q   <= '0;
-      acc_link_q  <= '0;
-    end else begin
-      if (acc_start) begin
-        acc_valid_q <= 1'b1;
-      end else if (acc_granted) begin
-        acc_valid_q <= 1'b0;
-      end
-      if (acc_start) begin
-        acc_we_q   <= acc_start_we;
-        acc_ptr_q  <= acc_start_ptr;
-        acc_link_q <= acc_start_link;
-      end
-    end
-  end
-
-  // A free block's first word holds the next block of its list, and a link
-  // that points back at its own block ends the list.
-  for (genvar level = 0; level < NUM_LEVELS; level++) begin : g_node_port
-    assign alloc_arb_node_valid[level] = acc_valid_q && int'(query_bank_q) == level;
-
-    always_comb begin
-      alloc_arb_node[level]                 = '0;
-      alloc_arb_node[level].we              = acc_we_q;
-      alloc_arb_node[level].addr            = acc_ptr_q[NODE_PTR_W-1:0];
-      alloc_arb_node[level].wdata.child_ptr = acc_link_q[NODE_PTR_W-1:0];
-    end
-  end
-
-  assign alloc_arb_res_valid = acc_valid_q && query_bank_q == ALLOC_BANK_W'(RES_BANK);
+  assign fresh_next = fresh + FRESH_W'(fresh_take);
 
   always_comb begin
-    alloc_arb_res = '0;
-    for (int lane = 0; lane < RES_LANES; lane++) begin
-      alloc_arb_res.lane_we[lane] = acc_we_q && int'(acc_ptr_q[1:0]) == lane;
-      alloc_arb_res.wdata[lane]   = NH_W'(acc_link_q[RES_SLOT_W-1:0]);
+    class_vec_next = class_vec;
+    if (class_set) begin
+      class_vec_next[class_index] = 1'b1;
     end
-    alloc_arb_res.addr = acc_ptr_q[RES_SLOT_W-1:2];
+    if (class_clear) begin
+      class_vec_next[class_index] = 1'b0;
+    end
+    largest_next = '0;
+    for (int i = 0; i < PAGE_GRANULES; i++) begin
+      if (class_vec_next[i]) begin
+        largest_next = CLASS_W'(i + 1);
+      end
+    end
+    if (fresh_next != fresh_end) begin
+      largest_next = CLASS_W'(PAGE_GRANULES);
+    end
   end
 
-  // Read data is ours only in the clock after our own granted read
+  for (genvar b = 0; b < ALLOC_BANKS; b++) begin : g_bank
+    localparam int BANK_FRESH_W = $clog2(BANK_PAGES[b] + 1);
+
+    logic [BANK_FRESH_W-1:0] bank_fresh_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        class_vec_q[b] <= '0;
+        bank_fresh_q   <= BANK_FRESH_W'(b == RES_BANK ? RES_RESERVE_PAGES : NODE_RESERVE_PAGES);
+        largest_q[b]   <= CLASS_W'(PAGE_GRANULES);
+      end else if (int'(bank) == b && (class_set || class_clear || fresh_take)) begin
+        class_vec_q[b] <= class_vec_next;
+        bank_fresh_q   <= BANK_FRESH_W'(fresh_next);
+        largest_q[b]   <= largest_next;
+      end
+    end
+
+    assign fresh_pages[b] = FRESH_W'(bank_fresh_q);
+    assign alloc_cmd_largest_class[b] = largest_q[b];
+  end
+
+  // Free granules, counted out at the response and back in at the free
+  logic                    count_take;
+  logic [ALLOC_BANK_W-1:0] count_bank;
+  logic [      FREE_W-1:0] count_now;
+  logic [      FREE_W-1:0] count_next;
+
+  assign count_take = rsp_valid_q && rsp_q.ok;
+  assign count_bank = count_take ? req_q.bank : lpmupd_alloc_free.bank;
+
   always_comb begin
-    if (query_bank_q == ALLOC_BANK_W'(RES_BANK)) begin
-      link_rdata = ALLOC_PTR_W'(pipe_upd_res_rdata[acc_ptr_q[1:0]][RES_SLOT_W-1:0]);
-    end else begin
-      link_rdata = ALLOC_PTR_W'(pipe_upd_node_rdata[query_bank_q[3:0]].child_ptr);
+    count_now = '0;
+    for (int b = 0; b < ALLOC_BANKS; b++) begin
+      if (int'(count_bank) == b) begin
+        count_now = free_counts[b];
+      end
     end
+    count_next = count_take ? count_now - FREE_W'(req_q.size)
+                            : count_now + FREE_W'(lpmupd_alloc_free.size);
   end
 
-  assign link_next_valid = link_rdata != acc_ptr_q;
+  for (genvar b = 0; b < ALLOC_BANKS; b++) begin : g_count
+    localparam int BANK_FREE_W = $clog2(bank_granules(b) + 1);
+
+    logic [BANK_FREE_W-1:0] bank_free_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bank_free_q <= BANK_FREE_W'(bank_granules(b));
+      end else if ((count_take || free_accept) && int'(count_bank) == b) begin
+        bank_free_q <= BANK_FREE_W'(count_next);
+      end
+    end
+
+    assign free_counts[b] = FREE_W'(bank_free_q);
+    assign alloc_cmd_free_words[b] = COUNT_W'(bank_free_q);
+  end
+
+  // RAMs
+  brl_ram_1rw #(
+      .DEPTH(TOTAL_PAGES),
+      .WIDTH($bits(page_map_t))
+  ) u_map_ram (
+      .clk  (clk),
+      .en   (map_en),
+      .we   (map_we),
+      .addr (map_addr),
+      .wdata(map_wdata),
+      .rdata(map_rdata)
+  );
+
+  brl_ram_1rw #(
+      .DEPTH(TOTAL_PAGES),
+      .WIDTH($bits(link_t))
+  ) u_next_ram (
+      .clk  (clk),
+      .en   (next_en),
+      .we   (next_we),
+      .addr (next_addr),
+      .wdata(next_wdata),
+      .rdata(next_rdata)
+  );
+
+  brl_ram_1rw #(
+      .DEPTH(TOTAL_PAGES),
+      .WIDTH($bits(link_t))
+  ) u_prev_ram (
+      .clk  (clk),
+      .en   (prev_en),
+      .we   (prev_we),
+      .addr (prev_addr),
+      .wdata(prev_wdata),
+      .rdata(prev_rdata)
+  );
+
+  brl_ram_1rw #(
+      .DEPTH(HEAD_DEPTH),
+      .WIDTH(PAGE_W)
+  ) u_head_ram (
+      .clk  (clk),
+      .en   (head_en),
+      .we   (head_we),
+      .addr (head_addr),
+      .wdata(head_wdata),
+      .rdata(head_rdata)
+  );
+
+  brl_ram_1rw #(
+      .DEPTH(HEAD_DEPTH),
+      .WIDTH($bits(reserve_t))
+  ) u_reserve_ram (
+      .clk  (clk),
+      .en   (reserve_en),
+      .we   (reserve_we),
+      .addr (reserve_addr),
+      .wdata(reserve_wdata),
+      .rdata(reserve_rdata)
+  );
 
   // Response
   always_ff @(posedge clk or negedge rst_n) begin

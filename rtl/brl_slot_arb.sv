@@ -1,8 +1,7 @@
-// Per-bank slot arbiter. Every bank grants one update-side request in a cycle
-// the pipeline leaves it idle, with alternating priority where the route engine
-// and the allocator share a bank. When update work waits and intake has taken a
-// lookup in each of the last 31 cycles, we force one idle intake slot, which
-// then passes every bank in turn.
+// Per-bank slot arbiter. Every bank grants its one update-side request in a
+// cycle the pipeline leaves it idle. When update work waits and intake has
+// taken a lookup in each of the last 31 cycles, we force one idle intake slot,
+// which then passes every bank in turn.
 module brl_slot_arb
   import brl_pkg::*;
 (
@@ -36,14 +35,6 @@ module brl_slot_arb
     input  host_acc_t [HOST_WAYS-1:0] lpmupd_arb_host,
     output logic      [HOST_WAYS-1:0] arb_lpmupd_host_grant,
 
-    input  logic      [NUM_LEVELS-1:0] alloc_arb_node_valid,
-    input  node_acc_t [NUM_LEVELS-1:0] alloc_arb_node,
-    output logic      [NUM_LEVELS-1:0] arb_alloc_node_grant,
-
-    input  logic     alloc_arb_res_valid,
-    input  res_acc_t alloc_arb_res,
-    output logic     arb_alloc_res_grant,
-
     input  logic     [NUM_TUPLES-1:0][1:0] aclupd_arb_valid,
     input  acl_acc_t [NUM_TUPLES-1:0][1:0] aclupd_arb_acc,
     output logic     [NUM_TUPLES-1:0][1:0] arb_aclupd_grant,
@@ -63,78 +54,39 @@ module brl_slot_arb
   localparam int RUN_W = $clog2(BUBBLE_PERIOD);
   localparam logic [RUN_W-1:0] RUN_LIMIT = RUN_W'(BUBBLE_PERIOD - 2);
 
-  logic [NUM_LEVELS-1:0] node_alloc_first_q;
-  logic [NUM_LEVELS-1:0] node_contend;
-  logic                  res_alloc_first_q;
-  logic                  res_contend;
-  logic                  update_wait;
-  logic [     RUN_W-1:0] busy_run_q;
-  logic                  bubble_q;
-  logic                  bubble_d;
+  logic             update_wait;
+  logic [RUN_W-1:0] busy_run_q;
+  logic             bubble_q;
+  logic             bubble_d;
 
   // Root table and host ways
   assign arb_lpmupd_root_grant = lpmupd_arb_root_valid & ~pipe_arb_root_use;
-  assign arb_pipe_root_valid   = arb_lpmupd_root_grant;
-  assign arb_pipe_root         = lpmupd_arb_root;
+  assign arb_pipe_root_valid = arb_lpmupd_root_grant;
+  assign arb_pipe_root = lpmupd_arb_root;
 
   assign arb_lpmupd_host_grant = lpmupd_arb_host_valid & ~pipe_arb_host_use;
-  assign arb_pipe_host_valid   = arb_lpmupd_host_grant;
-  assign arb_pipe_host         = lpmupd_arb_host;
+  assign arb_pipe_host_valid = arb_lpmupd_host_grant;
+  assign arb_pipe_host = lpmupd_arb_host;
 
-  // Node banks
-  assign node_contend          = lpmupd_arb_node_valid & alloc_arb_node_valid & ~pipe_arb_node_use;
+  // Node banks and result bank
+  assign arb_lpmupd_node_grant = lpmupd_arb_node_valid & ~pipe_arb_node_use;
+  assign arb_pipe_node_valid = arb_lpmupd_node_grant;
+  assign arb_pipe_node = lpmupd_arb_node;
 
-  always_comb begin
-    for (int level = 0; level < NUM_LEVELS; level++) begin
-      arb_lpmupd_node_grant[level] = lpmupd_arb_node_valid[level] & ~pipe_arb_node_use[level]
-          & ~(alloc_arb_node_valid[level] & node_alloc_first_q[level]);
-      arb_alloc_node_grant[level] = alloc_arb_node_valid[level] & ~pipe_arb_node_use[level]
-          & ~(lpmupd_arb_node_valid[level] & ~node_alloc_first_q[level]);
-      arb_pipe_node[level] = arb_alloc_node_grant[level] ? alloc_arb_node[level]
-                                                         : lpmupd_arb_node[level];
-    end
-  end
-
-  assign arb_pipe_node_valid = arb_lpmupd_node_grant | arb_alloc_node_grant;
-
-  // Result bank
-  assign res_contend = lpmupd_arb_res_valid & alloc_arb_res_valid & ~pipe_arb_res_use;
-  assign arb_lpmupd_res_grant = lpmupd_arb_res_valid & ~pipe_arb_res_use
-      & ~(alloc_arb_res_valid & res_alloc_first_q);
-  assign arb_alloc_res_grant = alloc_arb_res_valid & ~pipe_arb_res_use
-      & ~(lpmupd_arb_res_valid & ~res_alloc_first_q);
-  assign arb_pipe_res_valid = arb_lpmupd_res_grant | arb_alloc_res_grant;
-  assign arb_pipe_res = arb_alloc_res_grant ? alloc_arb_res : lpmupd_arb_res;
+  assign arb_lpmupd_res_grant = lpmupd_arb_res_valid & ~pipe_arb_res_use;
+  assign arb_pipe_res_valid = arb_lpmupd_res_grant;
+  assign arb_pipe_res = lpmupd_arb_res;
 
   // ACL banks
   assign arb_aclupd_grant = aclupd_arb_valid & {NUM_TUPLES * 2{~probe_arb_acl_use}};
   assign arb_probe_acl_valid = arb_aclupd_grant;
   assign arb_probe_acl = aclupd_arb_acc;
 
-  // Alternating priority
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      node_alloc_first_q <= '0;
-      res_alloc_first_q  <= 1'b0;
-    end else begin
-      for (int level = 0; level < NUM_LEVELS; level++) begin
-        if (node_contend[level]) begin
-          node_alloc_first_q[level] <= ~node_alloc_first_q[level];
-        end
-      end
-      if (res_contend) begin
-        res_alloc_first_q <= ~res_alloc_first_q;
-      end
-    end
-  end
-
   // Waiting update work
   assign update_wait = lpmupd_walk_pending
       | (lpmupd_arb_root_valid & ~arb_lpmupd_root_grant)
       | |(lpmupd_arb_node_valid & ~arb_lpmupd_node_grant)
-      | |(alloc_arb_node_valid & ~arb_alloc_node_grant)
       | (lpmupd_arb_res_valid & ~arb_lpmupd_res_grant)
-      | (alloc_arb_res_valid & ~arb_alloc_res_grant)
       | |(lpmupd_arb_host_valid & ~arb_lpmupd_host_grant)
       | |(aclupd_arb_valid & ~arb_aclupd_grant);
 

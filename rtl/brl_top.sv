@@ -1,6 +1,6 @@
-// Barite-LPM top level. We wire the command path, the two update engines and the
-// allocator to the lookup path through the slot arbiter, and release the
-// asynchronous reset through a synchronizer.
+// Barite-LPM top level. We wire the command path and the two update engines to
+// the lookup path through the slot arbiter, hang the allocator off the route
+// engine, and release the asynchronous reset through a synchronizer.
 module brl_top
   import brl_pkg::*;
 (
@@ -109,14 +109,6 @@ module brl_top
   host_acc_t         [ HOST_WAYS-1:0]      lpmupd_arb_host;
   logic              [ HOST_WAYS-1:0]      arb_lpmupd_host_grant;
 
-  // Allocator bank requests
-  logic              [NUM_LEVELS-1:0]      alloc_arb_node_valid;
-  node_acc_t         [NUM_LEVELS-1:0]      alloc_arb_node;
-  logic              [NUM_LEVELS-1:0]      arb_alloc_node_grant;
-  logic                                    alloc_arb_res_valid;
-  res_acc_t                                alloc_arb_res;
-  logic                                    arb_alloc_res_grant;
-
   // ACL engine bank requests
   logic              [NUM_TUPLES-1:0][1:0] aclupd_arb_valid;
   acl_acc_t          [NUM_TUPLES-1:0][1:0] aclupd_arb_acc;
@@ -189,6 +181,10 @@ module brl_top
   lpm_stats_t                              lpmupd_cmd_stats;
   acl_stats_t                              aclupd_cmd_stats;
   alloc_free_words_t                       alloc_cmd_free_words;
+  // Largest free class of every bank, for the occupancy registers of brl_cmd
+  // verilator lint_off UNUSEDSIGNAL
+  alloc_class_t                            alloc_cmd_largest_class;
+  // verilator lint_on UNUSEDSIGNAL
   logic              [  ACTION_W-1:0]      cmd_default_action;
 
   assign init_done  = lpmupd_init_done & aclupd_init_done;
@@ -325,12 +321,6 @@ module brl_top
       .lpmupd_arb_host_valid(lpmupd_arb_host_valid),
       .lpmupd_arb_host      (lpmupd_arb_host),
       .arb_lpmupd_host_grant(arb_lpmupd_host_grant),
-      .alloc_arb_node_valid (alloc_arb_node_valid),
-      .alloc_arb_node       (alloc_arb_node),
-      .arb_alloc_node_grant (arb_alloc_node_grant),
-      .alloc_arb_res_valid  (alloc_arb_res_valid),
-      .alloc_arb_res        (alloc_arb_res),
-      .arb_alloc_res_grant  (arb_alloc_res_grant),
       .aclupd_arb_valid     (aclupd_arb_valid),
       .aclupd_arb_acc       (aclupd_arb_acc),
       .arb_aclupd_grant     (arb_aclupd_grant),
@@ -451,15 +441,8 @@ module brl_top
       .lpmupd_alloc_free_valid(lpmupd_alloc_free_valid),
       .lpmupd_alloc_free      (lpmupd_alloc_free),
       .alloc_lpmupd_free_ready(alloc_lpmupd_free_ready),
-      .alloc_arb_node_valid   (alloc_arb_node_valid),
-      .alloc_arb_node         (alloc_arb_node),
-      .arb_alloc_node_grant   (arb_alloc_node_grant),
-      .alloc_arb_res_valid    (alloc_arb_res_valid),
-      .alloc_arb_res          (alloc_arb_res),
-      .arb_alloc_res_grant    (arb_alloc_res_grant),
-      .pipe_upd_node_rdata    (pipe_upd_node_rdata),
-      .pipe_upd_res_rdata     (pipe_upd_res_rdata),
       .alloc_cmd_free_words   (alloc_cmd_free_words),
+      .alloc_cmd_largest_class(alloc_cmd_largest_class),
       .alloc_busy             (alloc_busy)
   );
 

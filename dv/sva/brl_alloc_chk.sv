@@ -1,7 +1,10 @@
 // Assertions for brl_alloc, bound into every instance
 module brl_alloc_chk
   import brl_pkg::*;
-(
+#(
+    parameter  int PAGE_W   = 11,
+    localparam int OFFSET_W = $clog2(PAGE_GRANULES)
+) (
     input logic clk,
     input logic rst_n,
 
@@ -15,44 +18,69 @@ module brl_alloc_chk
     input alloc_free_t lpmupd_alloc_free,
     input logic        alloc_lpmupd_free_ready,
 
-    input logic      [NUM_LEVELS-1:0] alloc_arb_node_valid,
-    input node_acc_t [NUM_LEVELS-1:0] alloc_arb_node,
-    input logic      [NUM_LEVELS-1:0] arb_alloc_node_grant,
-    input logic                       alloc_arb_res_valid,
-    input res_acc_t                   alloc_arb_res,
-    input logic                       arb_alloc_res_grant,
+    input alloc_free_words_t alloc_cmd_free_words,
+    input alloc_class_t      alloc_cmd_largest_class,
 
-    input alloc_free_words_t alloc_cmd_free_words
+    // Map writes and list moves
+    input logic                     map_write,
+    input logic [       PAGE_W-1:0] map_page,
+    input logic [PAGE_GRANULES-1:0] map_free,
+    input logic [     OFFSET_W-1:0] map_longest_pos,
+    input logic                     link_write,
+    input logic [       PAGE_W-1:0] link_page,
+    input logic [      CLASS_W-1:0] link_class,
+    input logic                     unlink,
+    input logic [       PAGE_W-1:0] work_page,
+    input logic                     head_taken,
+    input logic [      CLASS_W-1:0] head_class,
+    input logic                     release_classed,
+    input logic [      CLASS_W-1:0] release_class,
+
+    // Release steps
+    input logic                     release_mask,
+    input logic [     OFFSET_W-1:0] release_pos,
+    input logic [ ALLOC_SIZE_W-1:0] release_size,
+    input logic [PAGE_GRANULES-1:0] release_map,
+    input logic                     page_whole,
+    input logic                     waiting,
+    input logic                     reserve_taken,
+    input logic                     reserve_refilled
 );
 
-  // Shadow states of a word. Free words have no entry.
-  localparam int WORD_HANDED = 0;
-  localparam int WORD_QUARANTINED = 1;
+  // Shadow states of a granule. Free and reserve granules have no entry.
+  localparam int GRANULE_HANDED = 0;
+  localparam int GRANULE_QUARANTINED = 1;
 
   typedef struct {
     int     state;
     longint since;
-  } word_t;
+  } granule_t;
 
-  logic       req_accept;
-  logic       free_accept;
-  logic       outstanding_q;
-  alloc_req_t outstanding_req_q;
+  logic                           req_accept;
+  logic                           free_accept;
+  logic                           outstanding_q;
+  alloc_req_t                     outstanding_req_q;
 
-  longint     cycle_q;
-  word_t      word_q                 [longint];
-  int         handed_words_q         [ALLOC_BANKS];
+  longint                         cycle_q;
+  granule_t                       granule_q             [longint];
+  int                             handed_q              [ALLOC_BANKS];
+  logic       [PAGE_GRANULES-1:0] page_map_q            [longint];
+  int                             page_class_q          [longint];
 
-  logic       handed_twice_q;
-  logic       handed_early_q;
-  logic       freed_unowned_q;
-  logic       link_into_handed_q;
-  logic       link_into_quarantine_q;
+  logic                           handed_twice_q;
+  logic                           handed_early_q;
+  logic                           freed_unowned_q;
+  logic                           free_while_owned_q;
+  logic                           released_early_q;
+  logic                           pos_not_longest_q;
+  logic                           link_class_wrong_q;
+  logic                           head_class_wrong_q;
+  logic                           release_class_wrong_q;
 
   assign req_accept  = lpmupd_alloc_req_valid && alloc_lpmupd_req_ready;
   assign free_accept = lpmupd_alloc_free_valid && alloc_lpmupd_free_ready;
 
-  function automatic int bank_words(input int bank);
+  function automatic int bank_granules(input int bank);
     return bank == RES_BANK ? RES_WORDS * RES_LANES : LEVEL_DEPTH[bank%NUM_LEVELS];
   endfunction
 
@@ -60,8 +88,39 @@ module brl_alloc_chk
     return bank == RES_BANK ? MAX_RES_ARRAY : MAX_CHILD_ARRAY;
   endfunction
 
-  function automatic longint word_key(input int bank, input longint ptr);
+  function automatic longint granule_key(input int bank, input longint ptr);
     return (longint'(bank) << 32) | ptr;
+  endfunction
+
+  // Bank and first granule of a page
+  function automatic longint page_granule(input longint page);
+    longint first;
+    first = 0;
+    for (int b = 0; b < ALLOC_BANKS; b++) begin
+      longint pages;
+      pages = longint'(bank_granules(b)) / longint'(PAGE_GRANULES);
+      if (page >= first && page < first + pages) begin
+        return granule_key(b, (page - first) * PAGE_GRANULES);
+      end
+      first += pages;
+    end
+    return -1;
+  endfunction
+
+  function automatic int run_at(input logic [PAGE_GRANULES-1:0] map, input int pos);
+    int length;
+    length = 0;
+    while (pos + length < PAGE_GRANULES && map[pos+length]) length++;
+    return length;
+  endfunction
+
+  function automatic int longest_run(input logic [PAGE_GRANULES-1:0] map);
+    int best;
+    best = 0;
+    for (int pos = 0; pos < PAGE_GRANULES; pos++) begin
+      if (run_at(map, pos) > best) best = run_at(map, pos);
+    end
+    return best;
   endfunction
 
   default clocking @(posedge clk);
@@ -100,9 +159,12 @@ module brl_alloc_chk
   rsp_in_bank :
   assert property (alloc_lpmupd_rsp_valid && alloc_lpmupd_rsp.ok |->
       64'(alloc_lpmupd_rsp.ptr) + 64'(outstanding_req_q.size)
-      <= 64'(bank_words(
+      <= 64'(bank_granules(
       int'(outstanding_req_q.bank)
   )));
+  rsp_in_page :
+  assert property (alloc_lpmupd_rsp_valid && alloc_lpmupd_rsp.ok |->
+      int'(alloc_lpmupd_rsp.ptr[OFFSET_W-1:0]) + int'(outstanding_req_q.size) <= PAGE_GRANULES);
   delete_never_out_of_memory :
   assert property (alloc_lpmupd_rsp_valid && outstanding_req_q.for_delete |-> alloc_lpmupd_rsp.ok);
 
@@ -118,74 +180,98 @@ module brl_alloc_chk
       && int'(lpmupd_alloc_free.size) <= max_size(
       int'(lpmupd_alloc_free.bank)
   ));
+  free_in_page :
+  assert property (lpmupd_alloc_free_valid |->
+      int'(lpmupd_alloc_free.ptr[OFFSET_W-1:0]) + int'(lpmupd_alloc_free.size) <= PAGE_GRANULES);
 
-  // Link accesses
-  one_link_access :
-  assert property ($onehot0({alloc_arb_node_valid, alloc_arb_res_valid}));
-  res_link_one_lane :
-  assert property (alloc_arb_res_valid |-> $onehot0(alloc_arb_res.lane_we));
-  res_held :
-  assert property (alloc_arb_res_valid && !arb_alloc_res_grant |=> alloc_arb_res_valid && $stable(
-      alloc_arb_res
-  ));
-
-  for (genvar level = 0; level < NUM_LEVELS; level++) begin : g_node
-    node_held :
-    assert property (alloc_arb_node_valid[level] && !arb_alloc_node_grant[level] |=>
-        alloc_arb_node_valid[level] && $stable(
-        alloc_arb_node[level]
-    ));
-  end
-
-  // Shadow ownership of every word. The checks of one clock raise a flag
-  // that the properties below see in the next clock. The shadow map is
-  // updated with blocking writes, because one clock may touch a word twice.
+  // Shadow ownership of every granule and shadow map and class of every
+  // page. The checks of one clock raise a flag that the properties below see
+  // in the next clock. The shadows take blocking writes, because one clock
+  // may touch a granule twice.
   /* verilator lint_off BLKSEQ */
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cycle_q                <= 0;
-      handed_twice_q         <= 1'b0;
-      handed_early_q         <= 1'b0;
-      freed_unowned_q        <= 1'b0;
-      link_into_handed_q     <= 1'b0;
-      link_into_quarantine_q <= 1'b0;
-      word_q.delete();
+      cycle_q               <= 0;
+      handed_twice_q        <= 1'b0;
+      handed_early_q        <= 1'b0;
+      freed_unowned_q       <= 1'b0;
+      free_while_owned_q    <= 1'b0;
+      released_early_q      <= 1'b0;
+      pos_not_longest_q     <= 1'b0;
+      link_class_wrong_q    <= 1'b0;
+      head_class_wrong_q    <= 1'b0;
+      release_class_wrong_q <= 1'b0;
+      granule_q.delete();
+      page_map_q.delete();
+      page_class_q.delete();
       for (int b = 0; b < ALLOC_BANKS; b++) begin
-        handed_words_q[b] <= 0;
+        handed_q[b] <= 0;
       end
     end else begin
-      cycle_q                <= cycle_q + 1;
-      handed_twice_q         <= 1'b0;
-      handed_early_q         <= 1'b0;
-      freed_unowned_q        <= 1'b0;
-      link_into_handed_q     <= 1'b0;
-      link_into_quarantine_q <= 1'b0;
+      cycle_q               <= cycle_q + 1;
+      handed_twice_q        <= 1'b0;
+      handed_early_q        <= 1'b0;
+      freed_unowned_q       <= 1'b0;
+      free_while_owned_q    <= 1'b0;
+      released_early_q      <= 1'b0;
+      pos_not_longest_q     <= 1'b0;
+      link_class_wrong_q    <= 1'b0;
+      head_class_wrong_q    <= 1'b0;
+      release_class_wrong_q <= 1'b0;
 
-      // Link writes
-      for (int b = 0; b < ALLOC_BANKS; b++) begin
-        longint ptr;
-        logic   written;
-        written = 1'b0;
-        ptr     = 0;
-        if (b == RES_BANK && alloc_arb_res_valid && arb_alloc_res_grant
-            && alloc_arb_res.lane_we != '0) begin
-          written = 1'b1;
-          for (int lane = 0; lane < RES_LANES; lane++) begin
-            if (alloc_arb_res.lane_we[lane]) begin
-              ptr = longint'(alloc_arb_res.addr) * RES_LANES + longint'(lane);
+      // Map writes: a free granule belongs to no live array, and a
+      // quarantined one only once its quarantine is over
+      if (map_write) begin
+        longint first;
+        first = page_granule(longint'(map_page));
+        for (int g = 0; g < PAGE_GRANULES; g++) begin
+          longint key;
+          key = first + longint'(g);
+          if (map_free[g] && granule_q.exists(key)) begin
+            if (granule_q[key].state == GRANULE_HANDED) begin
+              free_while_owned_q <= 1'b1;
+            end else if (cycle_q - granule_q[key].since < longint'(QUARANTINE_CLOCKS)) begin
+              released_early_q <= 1'b1;
             end
+            granule_q.delete(key);
           end
-        end else if (b < NUM_LEVELS && alloc_arb_node_valid[b%NUM_LEVELS]
-            && arb_alloc_node_grant[b%NUM_LEVELS] && alloc_arb_node[b%NUM_LEVELS].we) begin
-          written = 1'b1;
-          ptr     = longint'(alloc_arb_node[b%NUM_LEVELS].addr);
         end
-        if (written && word_q.exists(word_key(b, ptr))) begin
-          if (word_q[word_key(b, ptr)].state == WORD_HANDED) begin
-            link_into_handed_q <= 1'b1;
-          end else if (cycle_q - word_q[word_key(b, ptr)].since < longint'(QUARANTINE_CLOCKS)) begin
-            link_into_quarantine_q <= 1'b1;
-          end
+        if (run_at(map_free, int'(map_longest_pos)) != longest_run(map_free)) begin
+          pos_not_longest_q <= 1'b1;
+        end
+        page_map_q[longint'(map_page)] = map_free;
+      end
+
+      // List moves keep every listed page on the class of its longest run
+      if (unlink) begin
+        page_class_q[longint'(work_page)] = 0;
+      end
+      if (link_write) begin
+        if (!page_map_q.exists(
+                longint'(link_page)
+            ) || longest_run(
+                page_map_q[longint'(link_page)]
+            ) != int'(link_class)) begin
+          link_class_wrong_q <= 1'b1;
+        end
+        page_class_q[longint'(link_page)] = int'(link_class);
+      end
+      if (head_taken) begin
+        if (!page_class_q.exists(
+                longint'(work_page)
+            ) || page_class_q[longint'(work_page)] != int'(head_class) || longest_run(
+                page_map_q[longint'(work_page)]
+            ) != int'(head_class)) begin
+          head_class_wrong_q <= 1'b1;
+        end
+      end
+      if (release_classed) begin
+        if (longest_run(
+                page_map_q[longint'(work_page)]
+            ) != int'(release_class) || (page_class_q.exists(
+                longint'(work_page)
+            ) ? page_class_q[longint'(work_page)] : 0) != int'(release_class)) begin
+          release_class_wrong_q <= 1'b1;
         end
       end
 
@@ -193,67 +279,138 @@ module brl_alloc_chk
       if (alloc_lpmupd_rsp_valid && alloc_lpmupd_rsp.ok) begin
         int bank;
         bank = int'(outstanding_req_q.bank);
-        for (int w = 0; w < int'(outstanding_req_q.size); w++) begin
+        for (int g = 0; g < int'(outstanding_req_q.size); g++) begin
           longint key;
-          key = word_key(bank, longint'(alloc_lpmupd_rsp.ptr) + longint'(w));
-          if (word_q.exists(key)) begin
-            if (word_q[key].state == WORD_HANDED) begin
+          key = granule_key(bank, longint'(alloc_lpmupd_rsp.ptr) + longint'(g));
+          if (granule_q.exists(key)) begin
+            if (granule_q[key].state == GRANULE_HANDED) begin
               handed_twice_q <= 1'b1;
-            end else if (cycle_q - word_q[key].since < longint'(QUARANTINE_CLOCKS)) begin
+            end else if (cycle_q - granule_q[key].since < longint'(QUARANTINE_CLOCKS)) begin
               handed_early_q <= 1'b1;
             end
           end
-          word_q[key] = '{state: WORD_HANDED, since: cycle_q};
+          granule_q[key] = '{state: GRANULE_HANDED, since: cycle_q};
         end
-        handed_words_q[bank] <= handed_words_q[bank] + int'(outstanding_req_q.size);
+        handed_q[bank] <= handed_q[bank] + int'(outstanding_req_q.size);
       end
 
       // Freed, into quarantine or straight back
       if (free_accept) begin
         int bank;
         bank = int'(lpmupd_alloc_free.bank);
-        for (int w = 0; w < int'(lpmupd_alloc_free.size); w++) begin
+        for (int g = 0; g < int'(lpmupd_alloc_free.size); g++) begin
           longint key;
-          key = word_key(bank, longint'(lpmupd_alloc_free.ptr) + longint'(w));
-          if (!word_q.exists(key) || word_q[key].state != WORD_HANDED) begin
+          key = granule_key(bank, longint'(lpmupd_alloc_free.ptr) + longint'(g));
+          if (!granule_q.exists(key) || granule_q[key].state != GRANULE_HANDED) begin
             freed_unowned_q <= 1'b1;
           end
-          if (lpmupd_alloc_free.quarantine) begin
-            word_q[key] = '{state: WORD_QUARANTINED, since: cycle_q};
-          end else begin
-            word_q.delete(key);
-          end
+          granule_q[key] = '{
+              state: GRANULE_QUARANTINED,
+              since: lpmupd_alloc_free.quarantine ? cycle_q : cycle_q - longint'(QUARANTINE_CLOCKS)
+          };
         end
         if (alloc_lpmupd_rsp_valid && alloc_lpmupd_rsp.ok && int'(outstanding_req_q.bank) == bank)
         begin
-          handed_words_q[bank] <= handed_words_q[bank] + int'(outstanding_req_q.size)
+          handed_q[bank] <= handed_q[bank] + int'(outstanding_req_q.size)
               - int'(lpmupd_alloc_free.size);
         end else begin
-          handed_words_q[bank] <= handed_words_q[bank] - int'(lpmupd_alloc_free.size);
+          handed_q[bank] <= handed_q[bank] - int'(lpmupd_alloc_free.size);
         end
       end
     end
   end
-
   /* verilator lint_on BLKSEQ */
 
-  // Ownership
-  no_block_handed_twice :
+  // Ownership and quarantine
+  no_granule_handed_twice :
   assert property (!handed_twice_q);
   quarantine_before_reuse :
   assert property (!handed_early_q);
-  free_of_handed_block :
+  free_of_handed_array :
   assert property (!freed_unowned_q);
-  no_link_into_handed_block :
-  assert property (!link_into_handed_q);
-  no_link_into_quarantine :
-  assert property (!link_into_quarantine_q);
+  free_granule_not_owned :
+  assert property (!free_while_owned_q);
+  release_after_quarantine :
+  assert property (!released_early_q);
 
-  for (genvar b = 0; b < ALLOC_BANKS; b++) begin : g_count
+  // Classes
+  map_keeps_longest_start :
+  assert property (!pos_not_longest_q);
+  link_class_is_longest_run :
+  assert property (!link_class_wrong_q);
+  head_page_in_its_class :
+  assert property (!head_class_wrong_q);
+  released_page_in_its_class :
+  assert property (!release_class_wrong_q);
+
+  for (genvar b = 0; b < ALLOC_BANKS; b++) begin : g_bank
     free_words_match :
-    assert property (int'(alloc_cmd_free_words[b]) == bank_words(b) - handed_words_q[b]);
+    assert property (int'(alloc_cmd_free_words[b]) == bank_granules(b) - handed_q[b]);
+    largest_class_in_range :
+    assert property (int'(alloc_cmd_largest_class[b]) <= PAGE_GRANULES);
   end
+
+  // Cases worth seeing
+  logic left_free;
+  logic right_free;
+
+  assign left_free = release_pos != '0 && release_map[release_pos-1'b1];
+  assign right_free = int'(release_pos) + int'(release_size) < PAGE_GRANULES
+      && release_map[int'(release_pos)+int'(release_size)];
+
+  cov_alloc_waits_quarantine :
+  cover property (waiting);
+  cov_delete_uses_reserve :
+  cover property (reserve_taken);
+  cov_reserve_refill :
+  cover property (reserve_refilled);
+  cov_merge_left :
+  cover property (release_mask && left_free && !right_free);
+  cov_merge_right :
+  cover property (release_mask && !left_free && right_free);
+  cov_merge_both :
+  cover property (release_mask && left_free && right_free);
+  cov_page_whole_again :
+  cover property (page_whole);
+  cov_out_of_memory :
+  cover property (alloc_lpmupd_rsp_valid && !alloc_lpmupd_rsp.ok);
 
 endmodule
 
-bind brl_alloc brl_alloc_chk u_brl_alloc_chk (.*);
+bind brl_alloc brl_alloc_chk #(
+    .PAGE_W(PAGE_W)
+) u_brl_alloc_chk (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .lpmupd_alloc_req_valid (lpmupd_alloc_req_valid),
+    .lpmupd_alloc_req       (lpmupd_alloc_req),
+    .alloc_lpmupd_req_ready (alloc_lpmupd_req_ready),
+    .alloc_lpmupd_rsp_valid (alloc_lpmupd_rsp_valid),
+    .alloc_lpmupd_rsp       (alloc_lpmupd_rsp),
+    .lpmupd_alloc_free_valid(lpmupd_alloc_free_valid),
+    .lpmupd_alloc_free      (lpmupd_alloc_free),
+    .alloc_lpmupd_free_ready(alloc_lpmupd_free_ready),
+    .alloc_cmd_free_words   (alloc_cmd_free_words),
+    .alloc_cmd_largest_class(alloc_cmd_largest_class),
+    .map_write              (map_en && map_we),
+    .map_page               (map_addr),
+    .map_free               (map_wdata.free_map),
+    .map_longest_pos        (map_wdata.longest_pos),
+    .link_write             (head_en && head_we && class_set),
+    .link_page              (head_wdata),
+    .link_class             (CLASS_W'(class_index) + 1'b1),
+    .unlink                 (state_q == ST_UNLINK && moving && class_old_q != '0),
+    .work_page              (page_q),
+    .head_taken             (state_q == ST_PAGE_DATA && !release_q),
+    .head_class             (class_old_q),
+    .release_classed        (state_q == ST_RUN_NEW && release_q),
+    .release_class          (run_longest),
+    .release_mask           (state_q == ST_MASK && release_q),
+    .release_pos            (pos_q),
+    .release_size           (size),
+    .release_map            (map_q),
+    .page_whole             (state_q == ST_UNLINK && release_q && map_q == '1),
+    .waiting                (state_q == ST_WAIT),
+    .reserve_taken          (state_q == ST_RESERVE_TAKE && reserve_rdata.valid),
+    .reserve_refilled       (state_q == ST_REFILL && !reserve_rdata.valid)
+);

@@ -31,14 +31,6 @@ module brl_slot_arb_chk
     input host_acc_t [HOST_WAYS-1:0] lpmupd_arb_host,
     input logic      [HOST_WAYS-1:0] arb_lpmupd_host_grant,
 
-    input logic      [NUM_LEVELS-1:0] alloc_arb_node_valid,
-    input node_acc_t [NUM_LEVELS-1:0] alloc_arb_node,
-    input logic      [NUM_LEVELS-1:0] arb_alloc_node_grant,
-
-    input logic     alloc_arb_res_valid,
-    input res_acc_t alloc_arb_res,
-    input logic     arb_alloc_res_grant,
-
     input logic     [NUM_TUPLES-1:0][1:0] aclupd_arb_valid,
     input acl_acc_t [NUM_TUPLES-1:0][1:0] aclupd_arb_acc,
     input logic     [NUM_TUPLES-1:0][1:0] arb_aclupd_grant
@@ -59,29 +51,15 @@ module brl_slot_arb_chk
   assert property (arb_lpmupd_root_grant |-> lpmupd_arb_root_valid && !pipe_arb_root_use);
   res_grant_lpmupd_ok :
   assert property (arb_lpmupd_res_grant |-> lpmupd_arb_res_valid && !pipe_arb_res_use);
-  res_grant_alloc_ok :
-  assert property (arb_alloc_res_grant |-> alloc_arb_res_valid && !pipe_arb_res_use);
-  res_grant_single :
-  assert property (!(arb_lpmupd_res_grant && arb_alloc_res_grant));
 
   for (genvar level = 0; level < NUM_LEVELS; level++) begin : g_node
     grant_lpmupd_ok :
     assert property (arb_lpmupd_node_grant[level] |->
         lpmupd_arb_node_valid[level] && !pipe_arb_node_use[level]);
-    grant_alloc_ok :
-    assert property (arb_alloc_node_grant[level] |->
-        alloc_arb_node_valid[level] && !pipe_arb_node_use[level]);
-    grant_single :
-    assert property (!(arb_lpmupd_node_grant[level] && arb_alloc_node_grant[level]));
     lpmupd_held :
     assert property (lpmupd_arb_node_valid[level] && !arb_lpmupd_node_grant[level] |=>
         lpmupd_arb_node_valid[level] && $stable(
         lpmupd_arb_node[level]
-    ));
-    alloc_held :
-    assert property (alloc_arb_node_valid[level] && !arb_alloc_node_grant[level] |=>
-        alloc_arb_node_valid[level] && $stable(
-        alloc_arb_node[level]
     ));
   end
 
@@ -119,10 +97,6 @@ module brl_slot_arb_chk
   assert property (lpmupd_arb_res_valid && !arb_lpmupd_res_grant |=>
       lpmupd_arb_res_valid && $stable(
       lpmupd_arb_res
-  ));
-  res_alloc_held :
-  assert property (alloc_arb_res_valid && !arb_alloc_res_grant |=> alloc_arb_res_valid && $stable(
-      alloc_arb_res
   ));
 
   // Bubble bookkeeping

@@ -5,9 +5,9 @@
 // Bench variables are plain ints that carry narrower indexes and fields
 -Wno-UNUSEDSIGNAL
 rtl/brl_pkg.sv
+rtl/brl_ram_1rw.sv
 rtl/brl_fifo.sv
-rtl/brl_alloc_bank.sv
+rtl/brl_alloc_run.sv
 rtl/brl_alloc.sv
 dv/sva/brl_alloc_chk.sv
-dv/unit/lpm_upd/tb_route_banks.sv
 dv/unit/alloc/tb_alloc.sv

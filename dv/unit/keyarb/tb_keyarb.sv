@@ -5,15 +5,13 @@ module tb_keyarb;
   // verilator lint_off UNUSEDSIGNAL
   // The helpers below read only the fields they check.
 
-  localparam int NUM_CLIENTS = 37 + 2 * NUM_TUPLES;
+  localparam int NUM_CLIENTS = 20 + 2 * NUM_TUPLES;
   localparam int NUM_BANKS = 21;
   localparam int CLIENT_ROOT = 0;
   localparam int CLIENT_LPMUPD_NODE = 1;
-  localparam int CLIENT_ALLOC_NODE = 17;
-  localparam int CLIENT_LPMUPD_RES = 33;
-  localparam int CLIENT_ALLOC_RES = 34;
-  localparam int CLIENT_HOST = 35;
-  localparam int CLIENT_ACL = 37;
+  localparam int CLIENT_LPMUPD_RES = 17;
+  localparam int CLIENT_HOST = 18;
+  localparam int CLIENT_ACL = 20;
   localparam int BANK_RES = 17;
   localparam int BANK_HOST = 18;
   localparam int BANK_ACL = 20;
@@ -86,12 +84,6 @@ module tb_keyarb;
   logic        [  HOST_WAYS-1:0]      lpmupd_arb_host_valid;
   host_acc_t   [  HOST_WAYS-1:0]      lpmupd_arb_host;
   logic        [  HOST_WAYS-1:0]      arb_lpmupd_host_grant;
-  logic        [ NUM_LEVELS-1:0]      alloc_arb_node_valid;
-  node_acc_t   [ NUM_LEVELS-1:0]      alloc_arb_node;
-  logic        [ NUM_LEVELS-1:0]      arb_alloc_node_grant;
-  logic                               alloc_arb_res_valid;
-  res_acc_t                           alloc_arb_res;
-  logic                               arb_alloc_res_grant;
   logic        [ NUM_TUPLES-1:0][1:0] aclupd_arb_valid;
   acl_acc_t    [ NUM_TUPLES-1:0][1:0] aclupd_arb_acc;
   logic        [ NUM_TUPLES-1:0][1:0] arb_aclupd_grant;
@@ -116,7 +108,6 @@ module tb_keyarb;
   logic        [  NUM_BANKS-1:0]      bank_use;
   logic        [  NUM_BANKS-1:0]      bank_out_valid;
   logic        [     WIDE_W-1:0]      bank_out_data         [  NUM_BANKS];
-  int                                 last_winner           [  NUM_BANKS];
 
   // Scoreboard and counters
   pending_t                           pending               [          $];
@@ -202,12 +193,6 @@ module tb_keyarb;
       .lpmupd_arb_host_valid(lpmupd_arb_host_valid),
       .lpmupd_arb_host      (lpmupd_arb_host),
       .arb_lpmupd_host_grant(arb_lpmupd_host_grant),
-      .alloc_arb_node_valid (alloc_arb_node_valid),
-      .alloc_arb_node       (alloc_arb_node),
-      .arb_alloc_node_grant (arb_alloc_node_grant),
-      .alloc_arb_res_valid  (alloc_arb_res_valid),
-      .alloc_arb_res        (alloc_arb_res),
-      .arb_alloc_res_grant  (arb_alloc_res_grant),
       .aclupd_arb_valid     (aclupd_arb_valid),
       .aclupd_arb_acc       (aclupd_arb_acc),
       .arb_aclupd_grant     (arb_aclupd_grant),
@@ -318,10 +303,8 @@ module tb_keyarb;
     client_bank[CLIENT_ROOT] = 0;
     for (int level = 0; level < NUM_LEVELS; level++) begin
       client_bank[CLIENT_LPMUPD_NODE+level] = 1 + level;
-      client_bank[CLIENT_ALLOC_NODE+level]  = 1 + level;
     end
     client_bank[CLIENT_LPMUPD_RES] = BANK_RES;
-    client_bank[CLIENT_ALLOC_RES]  = BANK_RES;
     for (int way = 0; way < HOST_WAYS; way++) client_bank[CLIENT_HOST+way] = BANK_HOST + way;
     for (int client = CLIENT_ACL; client < NUM_CLIENTS; client++) client_bank[client] = BANK_ACL;
   end
@@ -334,16 +317,10 @@ module tb_keyarb;
       lpmupd_arb_node_valid[level] = client_valid[CLIENT_LPMUPD_NODE+level];
       lpmupd_arb_node[level] = client_data[CLIENT_LPMUPD_NODE+level][$bits(node_acc_t)-1:0];
       client_grant[CLIENT_LPMUPD_NODE+level] = arb_lpmupd_node_grant[level];
-      alloc_arb_node_valid[level] = client_valid[CLIENT_ALLOC_NODE+level];
-      alloc_arb_node[level] = client_data[CLIENT_ALLOC_NODE+level][$bits(node_acc_t)-1:0];
-      client_grant[CLIENT_ALLOC_NODE+level] = arb_alloc_node_grant[level];
     end
     lpmupd_arb_res_valid = client_valid[CLIENT_LPMUPD_RES];
     lpmupd_arb_res = client_data[CLIENT_LPMUPD_RES][$bits(res_acc_t)-1:0];
     client_grant[CLIENT_LPMUPD_RES] = arb_lpmupd_res_grant;
-    alloc_arb_res_valid = client_valid[CLIENT_ALLOC_RES];
-    alloc_arb_res = client_data[CLIENT_ALLOC_RES][$bits(res_acc_t)-1:0];
-    client_grant[CLIENT_ALLOC_RES] = arb_alloc_res_grant;
     for (int way = 0; way < HOST_WAYS; way++) begin
       lpmupd_arb_host_valid[way] = client_valid[CLIENT_HOST+way];
       lpmupd_arb_host[way] = client_data[CLIENT_HOST+way][$bits(host_acc_t)-1:0];
@@ -502,7 +479,6 @@ module tb_keyarb;
     walk_accept_q = 1'b0;
     accept_history = '0;
     result_history = '0;
-    for (int bank = 0; bank < NUM_BANKS; bank++) last_winner[bank] = -1;
   endtask
 
   task automatic check_cycle();
@@ -592,11 +568,6 @@ module tb_keyarb;
       if (bank_out_valid[bank] !== (grants > 0)) fail($sformatf("bank %0d valid differs", bank));
       if (!bank_use[bank] && waiting > 0 && grants == 0)
         fail($sformatf("bank %0d left idle", bank));
-      if (waiting == 2 && grants == 1 && bank != BANK_ACL) begin
-        if (winner == last_winner[bank])
-          fail($sformatf("bank %0d priority did not alternate", bank));
-        last_winner[bank] = winner;
-      end
     end
     for (int client = CLIENT_ACL; client < NUM_CLIENTS; client++) begin
       int tuple;
@@ -722,7 +693,7 @@ module tb_keyarb;
   initial begin
     int seed;
     int lookups_before;
-    int single_clients [7];
+    int single_clients [5];
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     process::self().srandom(seed);
     $display("tb_keyarb: seed %0d", seed);
@@ -742,9 +713,7 @@ module tb_keyarb;
     single_clients = '{
         CLIENT_ROOT,
         CLIENT_LPMUPD_NODE + int'($urandom_range(NUM_LEVELS - 1)),
-        CLIENT_ALLOC_NODE + int'($urandom_range(NUM_LEVELS - 1)),
         CLIENT_LPMUPD_RES,
-        CLIENT_ALLOC_RES,
         CLIENT_HOST + int'($urandom_range(HOST_WAYS - 1)),
         CLIENT_ACL + int'($urandom_range(2 * NUM_TUPLES - 1))
     };

@@ -5,12 +5,13 @@
 // Bench variables are plain ints that carry narrower indexes and fields
 -Wno-UNUSEDSIGNAL
 rtl/brl_pkg.sv
+rtl/brl_ram_1rw.sv
 rtl/brl_fifo.sv
 rtl/brl_lpm_plan.sv
 rtl/brl_lpm_copy.sv
 rtl/brl_lpm_host.sv
 rtl/brl_lpm_upd.sv
-rtl/brl_alloc_bank.sv
+rtl/brl_alloc_run.sv
 rtl/brl_alloc.sv
 dv/sva/brl_alloc_chk.sv
 dv/sva/brl_lpm_upd_chk.sv

@@ -46,12 +46,6 @@ module tb_lpm_upd;
   logic              [ HOST_WAYS-1:0] lpmupd_arb_host_valid;
   host_acc_t         [ HOST_WAYS-1:0] lpmupd_arb_host;
   logic              [ HOST_WAYS-1:0] arb_lpmupd_host_grant;
-  logic              [NUM_LEVELS-1:0] alloc_arb_node_valid;
-  node_acc_t         [NUM_LEVELS-1:0] alloc_arb_node;
-  logic              [NUM_LEVELS-1:0] arb_alloc_node_grant;
-  logic                               alloc_arb_res_valid;
-  res_acc_t                           alloc_arb_res;
-  logic                               arb_alloc_res_grant;
   root_entry_t                        pipe_upd_root_rdata;
   node_word_t        [NUM_LEVELS-1:0] pipe_upd_node_rdata;
   res_word_t                          pipe_upd_res_rdata;
@@ -142,15 +136,8 @@ module tb_lpm_upd;
       .lpmupd_alloc_free_valid(lpmupd_alloc_free_valid),
       .lpmupd_alloc_free      (lpmupd_alloc_free),
       .alloc_lpmupd_free_ready(alloc_lpmupd_free_ready),
-      .alloc_arb_node_valid   (alloc_arb_node_valid),
-      .alloc_arb_node         (alloc_arb_node),
-      .arb_alloc_node_grant   (arb_alloc_node_grant),
-      .alloc_arb_res_valid    (alloc_arb_res_valid),
-      .alloc_arb_res          (alloc_arb_res),
-      .arb_alloc_res_grant    (arb_alloc_res_grant),
-      .pipe_upd_node_rdata    (pipe_upd_node_rdata),
-      .pipe_upd_res_rdata     (pipe_upd_res_rdata),
       .alloc_cmd_free_words   (alloc_cmd_free_words),
+      .alloc_cmd_largest_class(),
       .alloc_busy             ()
   );
 
@@ -179,12 +166,6 @@ module tb_lpm_upd;
       .lpmupd_arb_host_valid      (lpmupd_arb_host_valid),
       .lpmupd_arb_host            (lpmupd_arb_host),
       .arb_lpmupd_host_grant      (arb_lpmupd_host_grant),
-      .alloc_arb_node_valid       (alloc_arb_node_valid),
-      .alloc_arb_node             (alloc_arb_node),
-      .arb_alloc_node_grant       (arb_alloc_node_grant),
-      .alloc_arb_res_valid        (alloc_arb_res_valid),
-      .alloc_arb_res              (alloc_arb_res),
-      .arb_alloc_res_grant        (arb_alloc_res_grant),
       .pipe_upd_root_rdata        (pipe_upd_root_rdata),
       .pipe_upd_node_rdata        (pipe_upd_node_rdata),
       .pipe_upd_res_rdata         (pipe_upd_res_rdata),

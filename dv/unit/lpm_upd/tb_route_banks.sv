@@ -36,13 +36,6 @@ module tb_route_banks
     input  host_acc_t [ HOST_WAYS-1:0] lpmupd_arb_host,
     output logic      [ HOST_WAYS-1:0] arb_lpmupd_host_grant,
 
-    input  logic      [NUM_LEVELS-1:0] alloc_arb_node_valid,
-    input  node_acc_t [NUM_LEVELS-1:0] alloc_arb_node,
-    output logic      [NUM_LEVELS-1:0] arb_alloc_node_grant,
-    input  logic                       alloc_arb_res_valid,
-    input  res_acc_t                   alloc_arb_res,
-    output logic                       arb_alloc_res_grant,
-
     output root_entry_t                   pipe_upd_root_rdata,
     output node_word_t   [NUM_LEVELS-1:0] pipe_upd_node_rdata,
     output res_word_t                     pipe_upd_res_rdata,
@@ -98,14 +91,12 @@ module tb_route_banks
     walk_host_t  host;
   } report_t;
 
-  report_t reports        [         $];
+  report_t reports   [         $];
 
   bit      root_busy;
-  bit      node_busy      [NUM_LEVELS];
+  bit      node_busy [NUM_LEVELS];
   bit      res_busy;
-  bit      host_busy      [ HOST_WAYS];
-  bit      node_turn_alloc[NUM_LEVELS];
-  bit      res_turn_alloc;
+  bit      host_busy [ HOST_WAYS];
 
   function automatic bit lookup_takes_slot();
     return $urandom_range(99) < load_percent;
@@ -153,8 +144,6 @@ module tb_route_banks
     arb_lpmupd_node_grant       = '0;
     arb_lpmupd_res_grant        = 1'b0;
     arb_lpmupd_host_grant       = '0;
-    arb_alloc_node_grant        = '0;
-    arb_alloc_res_grant         = 1'b0;
     pipe_upd_root_rdata         = '0;
     pipe_upd_node_rdata         = '0;
     pipe_upd_res_rdata          = '0;
@@ -164,11 +153,7 @@ module tb_route_banks
     cycle                       = 0;
     rdata_root_pending          = 0;
     rdata_res_pending           = 0;
-    res_turn_alloc              = 0;
-    foreach (rdata_node_pending[l]) begin
-      rdata_node_pending[l] = 0;
-      node_turn_alloc[l]    = 0;
-    end
+    foreach (rdata_node_pending[l]) rdata_node_pending[l] = 0;
     foreach (rdata_host_pending[w]) rdata_host_pending[w] = 0;
     forever begin
       @(negedge clk);
@@ -254,55 +239,33 @@ module tb_route_banks
 
     for (int l = 0; l < NUM_LEVELS; l++) begin
       node_acc_t acc;
-      arb_lpmupd_node_grant[l] = 1'b0;
-      arb_alloc_node_grant[l]  = 1'b0;
-      if (!node_busy[l]) begin
-        if (alloc_arb_node_valid[l] && (!lpmupd_arb_node_valid[l] || node_turn_alloc[l])) begin
-          arb_alloc_node_grant[l] = 1'b1;
-          acc = alloc_arb_node[l];
-          node_turn_alloc[l] = 0;
-        end else if (lpmupd_arb_node_valid[l]) begin
-          arb_lpmupd_node_grant[l] = 1'b1;
-          acc = lpmupd_arb_node[l];
-          node_turn_alloc[l] = 1;
-        end
-        if (arb_alloc_node_grant[l] || arb_lpmupd_node_grant[l]) begin
-          if (acc.we) begin
-            node_mem[l][acc.addr] = acc.wdata;
-            node_written_at[l][acc.addr] = cycle;
-          end else begin
-            node_read[l] = 1;
-            node_addr[l] = acc.addr;
-          end
+      arb_lpmupd_node_grant[l] = lpmupd_arb_node_valid[l] && !node_busy[l];
+      if (arb_lpmupd_node_grant[l]) begin
+        acc = lpmupd_arb_node[l];
+        if (acc.we) begin
+          node_mem[l][acc.addr] = acc.wdata;
+          node_written_at[l][acc.addr] = cycle;
+        end else begin
+          node_read[l] = 1;
+          node_addr[l] = acc.addr;
         end
       end
     end
 
-    arb_lpmupd_res_grant = 1'b0;
-    arb_alloc_res_grant  = 1'b0;
-    if (!res_busy) begin
+    arb_lpmupd_res_grant = lpmupd_arb_res_valid && !res_busy;
+    if (arb_lpmupd_res_grant) begin
       res_acc_t acc;
-      if (alloc_arb_res_valid && (!lpmupd_arb_res_valid || res_turn_alloc)) begin
-        arb_alloc_res_grant = 1'b1;
-        acc = alloc_arb_res;
-        res_turn_alloc = 0;
-      end else if (lpmupd_arb_res_valid) begin
-        arb_lpmupd_res_grant = 1'b1;
-        acc = lpmupd_arb_res;
-        res_turn_alloc = 1;
-      end
-      if (arb_alloc_res_grant || arb_lpmupd_res_grant) begin
-        if (acc.lane_we != '0) begin
-          for (int lane = 0; lane < RES_LANES; lane++) begin
-            if (acc.lane_we[lane]) begin
-              res_mem[int'(acc.addr)*RES_LANES+lane] = acc.wdata[lane];
-              res_written_at[int'(acc.addr)*RES_LANES+lane] = cycle;
-            end
+      acc = lpmupd_arb_res;
+      if (acc.lane_we != '0) begin
+        for (int lane = 0; lane < RES_LANES; lane++) begin
+          if (acc.lane_we[lane]) begin
+            res_mem[int'(acc.addr)*RES_LANES+lane] = acc.wdata[lane];
+            res_written_at[int'(acc.addr)*RES_LANES+lane] = cycle;
           end
-        end else begin
-          res_read = 1;
-          res_addr = acc.addr;
         end
+      end else begin
+        res_read = 1;
+        res_addr = acc.addr;
       end
     end
 
