@@ -40,14 +40,30 @@ cycle. The lookup latency seen at the ports is ``LOOKUP_LATENCY`` (37) clocks:
 a request accepted in the clock before cycle 0 has its result valid in cycle 36,
 when the result FIFO is empty and the result port is ready.
 
-The ACL path hashes the masked key of every tuple in cycle 0 and registers the
-bank addresses. It reads both banks of every tuple in cycle 1 and registers the
-stash of every tuple at the end of cycle 1, so the stash is sampled at the same
-point as the banks. The compares, the version filter and the priority reduction
-follow in pipeline stages, and every lookup is past all of them by cycle
-``STG_ACL_ACC + ACL_DRAIN_CLOCKS``. A delay line brings the ACL result to cycle
-35, where ``brl_lpm_pipe`` merges it (``probe_pipe_result``). An ACL miss
-carries the default action from the control register.
+The ACL path runs beside the route path in ``brl_acl_probe``:
+
+=====  ==========================================================================
+Cycle  ACL path
+=====  ==========================================================================
+0      key masked with every tuple's mask, both bucket addresses of every tuple
+       hashed and registered
+1      both banks of every tuple accessed
+2      bucket entries compared on the bank outputs and stash entries on the
+       flops of ``brl_acl_upd``, the live bit of the lookup's version ANDed into
+       each match, and match, priority, rule and action of every entry
+       registered
+3      one match per tuple, best of each group of four tuples registered
+4      best of the groups, delay line loaded
+35     ACL result merged by ``brl_lpm_pipe`` (``probe_pipe_result``)
+=====  ==========================================================================
+
+Note that the stash is sampled one clock after the banks. A lookup that
+accesses the banks in cycle t sees every bank write performed before cycle t
+and the stash as it stands in cycle t+1, which holds every stash write enabled
+in cycle t or earlier. The clearing rule under "ACL engine and probe" keeps a
+moved rule visible across this offset. Every lookup is past the compare by
+cycle ``STG_ACL_ACC + ACL_DRAIN_CLOCKS``. An ACL miss carries the default
+action from the control register.
 
 ``brl_key`` samples the active ACL version when it accepts a lookup and checks
 the VRF range there. An out-of-range VRF gives a route miss, an ACL miss with
@@ -157,6 +173,66 @@ ACL engine and probe
 drives them to the probe. It reads and writes the bucket banks through the
 arbiter like the route engine. It owns the active version bit, which it flips
 in a clock of its choosing between two lookups, and ``brl_key`` samples it.
+
+The probe keeps no copy of a bucket or of the stash. It compares the four
+bucket entries of a tuple on the outputs of its two banks and the four stash
+entries on the engine's flops, all in cycle 2, and registers only the match,
+priority, rule and action of each of them. A lookup matches an entry only if
+the entry's live bit for the lookup's version is set, and that bit is tested in
+the same clock. A rule staged in the inactive version therefore never matches
+before its commit.
+
+Bucket addresses come from ``acl_hash`` in ``brl_pkg``, which the engine uses
+too. The masked key is folded by XOR to 32 bits for way 0 and to 29 bits for
+way 1, and each fold goes through a CRC-16 matrix cut to the bucket address
+width. The two fold widths keep the ways independent, so two keys that differ
+in two bits never share both buckets. The fold costs about a third of a full
+315-bit matrix.
+
+The probe does not pipeline the masks either. It reads a tuple's mask in cycle
+0 for the hash and again in cycle 2 for the compare. This is safe because the
+engine changes a mask only while its tuple holds no entry in either version,
+and then no lookup in flight can match anything in that tuple.
+
+Inside one tuple only copies of one rule can match, because a key is unique in
+each version and the copies of a moved rule are identical, so the probe takes
+any hit. Across tuples the larger priority wins and a tie goes to the lower
+tuple index. Groups of four tuples are reduced in cycle 3 and the groups in
+cycle 4, and a delay line carries the result to cycle 35.
+
+Moves and the clearing rule
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every move copies before it clears, and a moved rule must match in every clock.
+Because the banks and the stash are sampled in different clocks, the engine
+must keep one rule: the old copy of a moved entry, in a bucket or in the stash,
+is cleared no earlier than the clock in which its new copy is performed. A bank
+write is performed in the clock in which the arbiter presents it to the bank. A
+stash write is performed in the clock in which its flop enable is asserted, and
+the flop shows the new value from the next clock.
+
+Take a bank write performed in clock c and a stash write in clock d, and a
+lookup that accesses the banks in clock t. No lookup accesses the banks in
+clock c, because the write holds the slot. The lookup sees the bank write if
+t > c and the stash write if d <= t.
+
+========================  ==================================  =============================================
+Move                      Rule                                Lookups that find the rule
+========================  ==================================  =============================================
+stash to bucket           stash cleared in d >= c             t < c in the stash (not yet cleared, d > t),
+                                                              t > c in the bucket
+bucket to stash           bucket cleared in c >= d            t < c in the old bucket, t > c in the stash
+                                                              (d <= c < t)
+bucket to bucket          second write after the first        both copies are read in the same clock
+========================  ==================================  =============================================
+
+For example, the engine writes rule R into a bucket in clock 100 and clears
+its stash entry with the enable asserted in clock 100. A lookup that reads the
+banks in clock 99 compares the stash as it stands in clock 100, which still
+holds R, and a lookup that reads them in clock 101 finds R in the bucket. Had
+the engine cleared the stash in clock 99, the lookup that read the banks in
+clock 99 would have found R in neither place. The probe's unit test breaks
+the rule by one clock in both directions to pin down the sampling clock.
 
 Reset and initialization
 ------------------------

@@ -1,8 +1,9 @@
 // ACL classification path. Every lookup masks its key with each tuple's mask,
-// hashes it to one bucket per way, and reads both ways of every tuple in cycle 1
-// while the stash is compared in that same clock. We compare keys in two halves
-// over two clocks, keep one match per tuple, pick the highest priority over all
-// tuples in two more clocks, and delay the answer to the merge stage.
+// hashes it to one bucket per way and reads both ways of every tuple in cycle 1.
+// In cycle 2 we compare the bucket entries straight off the bank outputs and the
+// stash entries from the update engine's flops, and keep only each entry's match,
+// priority, rule and action. Two clocks of priority reduction and a delay line
+// bring the answer to the merge stage.
 module brl_acl_probe
   import brl_pkg::*;
 (
@@ -27,30 +28,23 @@ module brl_acl_probe
 );
 
   localparam int ACL_WAYS = 2;
-  localparam int KEY_W = $bits(acl_key_t);
-  localparam int CHUNK_W = 32;
-  localparam int KEY_CHUNKS = (KEY_W + CHUNK_W - 1) / CHUNK_W;
-  localparam int PADDED_KEY_W = KEY_CHUNKS * CHUNK_W;
-  localparam int TUPLE_OPTIONS = ACL_WAYS * ACL_ENTRIES + 1;
+  localparam int BUCKET_OPTIONS = ACL_WAYS * ACL_ENTRIES;
+  localparam int TUPLE_OPTIONS = BUCKET_OPTIONS + STASH_ENTRIES;
   localparam int GROUP_SIZE = 4;
   localparam int GROUPS = NUM_TUPLES / GROUP_SIZE;
-  localparam int STG_LAST_COMPARE = STG_ACL_ACC + 2;
-  localparam int STG_RESULT = STG_ACL_ACC + 5;
+  localparam int STG_COMPARE = STG_ACL_ACC + 1;
+  localparam int STG_RESULT = STG_ACL_ACC + 4;
   localparam int DELAY_STAGES = STG_MERGE - STG_RESULT + 1;
 
   typedef struct packed {
-    logic [KEY_CHUNKS-1:0] chunk_equal;
-    logic                  live;
-    logic [PRIO_W-1:0]     prio;
-    logic [RULE_W-1:0]     rule;
-    logic [ACTION_W-1:0]   action;
-  } candidate_t;
-
-  typedef struct packed {
-    logic                hit;
     logic [PRIO_W-1:0]   prio;
     logic [RULE_W-1:0]   rule;
     logic [ACTION_W-1:0] action;
+  } body_t;
+
+  typedef struct packed {
+    logic  hit;
+    body_t body;
   } match_t;
 
   typedef match_t [TUPLE_OPTIONS-1:0] options_t;
@@ -63,44 +57,54 @@ module brl_acl_probe
   if (NUM_TUPLES % GROUP_SIZE != 0 || GROUPS < 1 || GROUPS > GROUP_SIZE) begin : g_bad_tuples
     $error("brl_acl_probe reduces 4 to 16 tuples in groups of four");
   end
-  if (STG_LAST_COMPARE > STG_ACL_ACC + ACL_DRAIN_CLOCKS || STG_RESULT > STG_MERGE) begin : g_bad_stages
+  if (STG_COMPARE > STG_ACL_ACC + ACL_DRAIN_CLOCKS || STG_RESULT > STG_MERGE) begin : g_bad_stages
     $error("brl_acl_probe stages do not fit the stage plan");
   end
 
-  function automatic candidate_t compare_entry(input acl_entry_t entry, input acl_key_t masked_key,
-                                               input logic version);
-    logic       [PADDED_KEY_W-1:0] difference;
-    candidate_t                    candidate;
-    difference = PADDED_KEY_W'(entry.key ^ masked_key);
-    for (int chunk = 0; chunk < KEY_CHUNKS; chunk++) begin
-      candidate.chunk_equal[chunk] = ~|difference[chunk*CHUNK_W+:CHUNK_W];
+  // Thermometer of a prefix length, most significant bit first. The length is
+  // split into a 16-bit block and an offset inside it, so that every mask bit
+  // costs one AND-OR gate instead of its own 8-bit compare.
+  function automatic logic [ADDR_W-1:0] prefix_care128(input logic [7:0] length);
+    logic [7:0] block_below;
+    logic [7:0] block_at;
+    logic [15:0] offset_below;
+    logic [ADDR_W-1:0] care;
+    for (int block = 0; block < 8; block++) begin
+      block_below[block] = 4'(block) < length[7:4] || length[7];
+      block_at[block] = 4'(block) == length[7:4];
     end
-    candidate.live   = entry.live[version];
-    candidate.prio   = entry.prio;
-    candidate.rule   = entry.rule;
-    candidate.action = entry.action;
-    return candidate;
+    for (int offset = 0; offset < 16; offset++) begin
+      offset_below[offset] = 4'(offset) < length[3:0];
+    end
+    for (int i = 0; i < ADDR_W; i++) begin
+      care[ADDR_W-1-i] = block_below[i/16] | (block_at[i/16] & offset_below[i%16]);
+    end
+    return care;
   endfunction
 
-  function automatic match_t resolve(input candidate_t candidate);
-    match_t match;
-    match.hit    = candidate.live & (&candidate.chunk_equal);
-    match.prio   = candidate.prio;
-    match.rule   = candidate.rule;
-    match.action = candidate.action;
-    return match;
+  function automatic acl_key_t care_bits(input acl_mask_t mask);
+    acl_key_t care;
+    care.vrf   = {VRF_W{mask.vrf_exact}};
+    care.fam   = 1'b1;
+    care.src   = prefix_care128(mask.src_len);
+    care.dst   = prefix_care128(mask.dst_len);
+    care.sport = prefix_mask16(mask.sport_len);
+    care.dport = prefix_mask16(mask.dport_len);
+    care.proto = {8{mask.proto_exact}};
+    care.dscp  = {6{mask.dscp_exact}};
+    return care;
   endfunction
 
   // Only copies of one rule can match inside a tuple, so any hit will do
   function automatic match_t first_hit(input options_t options);
-    match_t picked;
-    picked = '0;
-    for (int option = TUPLE_OPTIONS - 1; option >= 0; option--) begin
-      if (options[option].hit) begin
-        picked = options[option];
-      end
+    match_t level[2*TUPLE_OPTIONS-1];
+    for (int option = 0; option < TUPLE_OPTIONS; option++) begin
+      level[TUPLE_OPTIONS-1+option] = options[option];
     end
-    return picked;
+    for (int node = TUPLE_OPTIONS - 2; node >= 0; node--) begin
+      level[node] = level[2*node+1].hit ? level[2*node+1] : level[2*node+2];
+    end
+    return level[0];
   endfunction
 
   // Every pair is compared at once, and the lower tuple wins a tie. The pair
@@ -112,7 +116,7 @@ module brl_acl_probe
     at_least = '0;
     for (int low = 0; low < GROUP_SIZE; low++) begin
       for (int high = low + 1; high < GROUP_SIZE; high++) begin
-        at_least[low][high] = group[low].prio >= group[high].prio;
+        at_least[low][high] = group[low].body.prio >= group[high].body.prio;
       end
     end
 
@@ -136,47 +140,39 @@ module brl_acl_probe
     return best;
   endfunction
 
-  logic                                                              probe_valid_s0;
-  acl_key_t                                                          lookup_key_s0;
-  logic       [  NUM_TUPLES-1:0][     ACL_WAYS-1:0][     ACL_AW-1:0] bucket_addr_s0;
+  logic                                                       probe_valid_s0;
+  acl_key_t                                                   lookup_key_s0;
+  logic     [  NUM_TUPLES-1:0][     ACL_WAYS-1:0][ACL_AW-1:0] bucket_addr_s0;
 
-  logic                                                              probe_valid_s1;
-  acl_key_t                                                          key_s1;
-  logic                                                              version_s1;
-  acl_mask_t  [  NUM_TUPLES-1:0]                                     mask_s1;
-  logic       [  NUM_TUPLES-1:0][     ACL_WAYS-1:0][     ACL_AW-1:0] bucket_addr_s1;
-  candidate_t [  NUM_TUPLES-1:0][STASH_ENTRIES-1:0]                  stash_candidate_s1;
+  logic                                                       probe_valid_s1;
+  acl_key_t                                                   key_s1;
+  logic                                                       version_s1;
+  logic     [  NUM_TUPLES-1:0][     ACL_WAYS-1:0][ACL_AW-1:0] bucket_addr_s1;
 
-  logic                                                              probe_valid_s2;
-  acl_key_t                                                          key_s2;
-  logic                                                              version_s2;
-  acl_mask_t  [  NUM_TUPLES-1:0]                                     mask_s2;
-  candidate_t [  NUM_TUPLES-1:0][STASH_ENTRIES-1:0]                  stash_candidate_s2;
-  candidate_t [  NUM_TUPLES-1:0][     ACL_WAYS-1:0][ACL_ENTRIES-1:0] bank_candidate_s2;
-  match_t     [  NUM_TUPLES-1:0]                                     stash_best_s2;
+  logic                                                       probe_valid_s2;
+  acl_key_t                                                   key_s2;
+  logic                                                       version_s2;
+  options_t [  NUM_TUPLES-1:0]                                entry_match_s2;
+  logic     [  NUM_TUPLES-1:0][TUPLE_OPTIONS-1:0]             entry_key_equal_s2;
+  logic     [  NUM_TUPLES-1:0][TUPLE_OPTIONS-1:0][       1:0] entry_live_s2;
 
-  logic                                                              probe_valid_s3;
-  candidate_t [  NUM_TUPLES-1:0][     ACL_WAYS-1:0][ACL_ENTRIES-1:0] bank_candidate_s3;
-  match_t     [  NUM_TUPLES-1:0]                                     stash_best_s3;
-  options_t   [  NUM_TUPLES-1:0]                                     tuple_options_s3;
-  match_t     [  NUM_TUPLES-1:0]                                     tuple_best_s3;
+  logic     [  NUM_TUPLES-1:0][TUPLE_OPTIONS-1:0]             entry_hit_s3;
+  body_t    [  NUM_TUPLES-1:0][TUPLE_OPTIONS-1:0]             entry_body_s3;
+  options_t [  NUM_TUPLES-1:0]                                entry_match_s3;
+  match_t   [  NUM_TUPLES-1:0]                                tuple_best_s3;
+  match_t   [      GROUPS-1:0]                                group_best_s3;
 
-  logic                                                              probe_valid_s4;
-  match_t     [  NUM_TUPLES-1:0]                                     tuple_best_s4;
-  match_t     [      GROUPS-1:0]                                     group_best_s4;
-
-  logic                                                              probe_valid_s5;
-  match_t     [      GROUPS-1:0]                                     group_best_s5;
-  group_t                                                            finalists_s5;
+  logic     [      GROUPS-1:0]                                group_hit_s4;
+  body_t    [      GROUPS-1:0]                                group_body_s4;
+  group_t                                                     finalists_s4;
   // verilator lint_off UNUSEDSIGNAL
   // The winner's priority is not needed past the reduction.
-  match_t                                                            best_s5;
+  match_t                                                     best_s4;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                                              hit_s5;
 
-  logic       [DELAY_STAGES-1:0]                                     delay_hit_q;
-  logic       [DELAY_STAGES-1:0][       RULE_W-1:0]                  delay_rule_q;
-  logic       [DELAY_STAGES-1:0][     ACTION_W-1:0]                  delay_action_q;
+  logic     [DELAY_STAGES-1:0]                                delay_hit_q;
+  logic     [DELAY_STAGES-1:0][       RULE_W-1:0]             delay_rule_q;
+  logic     [DELAY_STAGES-1:0][     ACTION_W-1:0]             delay_action_q;
 
   // Stage valids
   assign probe_valid_s0    = key_probe_intake.lookup & ~key_probe_intake.vrf_err;
@@ -186,15 +182,9 @@ module brl_acl_probe
     if (!rst_n) begin
       probe_valid_s1 <= 1'b0;
       probe_valid_s2 <= 1'b0;
-      probe_valid_s3 <= 1'b0;
-      probe_valid_s4 <= 1'b0;
-      probe_valid_s5 <= 1'b0;
     end else begin
       probe_valid_s1 <= probe_valid_s0;
       probe_valid_s2 <= probe_valid_s1;
-      probe_valid_s3 <= probe_valid_s2;
-      probe_valid_s4 <= probe_valid_s3;
-      probe_valid_s5 <= probe_valid_s4;
     end
   end
 
@@ -210,36 +200,30 @@ module brl_acl_probe
     lookup_key_s0.dscp  = key_probe_intake.req.dscp;
   end
 
+  // Key pipeline
+  // These registers load every clock, because a flop with an enable costs a mux
+  // per bit and only valid lookups ever look at them.
+  always_ff @(posedge clk) begin
+    key_s1         <= lookup_key_s0;
+    version_s1     <= key_probe_intake.version;
+    bucket_addr_s1 <= bucket_addr_s0;
+    key_s2         <= key_s1;
+    version_s2     <= version_s1;
+  end
+
   // Per tuple masking, banks and compares
   for (genvar tuple = 0; tuple < NUM_TUPLES; tuple++) begin : g_tuple
+    acl_key_t care;
     acl_key_t masked_key_s0;
-    acl_key_t masked_key_s1;
     acl_key_t masked_key_s2;
-    options_t stash_options_s2;
+    acl_entry_t [TUPLE_OPTIONS-1:0] candidates_s2;
 
-    assign masked_key_s0 = acl_apply_mask(lookup_key_s0, aclupd_probe_mask[tuple]);
-
-    // Cycle 1: stash compare, first half
-    // The stash is compared in the clock the banks sample their address. A rule
-    // moving between a bucket and the stash is then seen in one place or both,
-    // never in neither.
-    assign masked_key_s1 = acl_apply_mask(key_s1, mask_s1[tuple]);
-
-    for (genvar entry = 0; entry < STASH_ENTRIES; entry++) begin : g_stash
-      assign stash_candidate_s1[tuple][entry] = compare_entry(
-          aclupd_probe_stash[tuple][entry], masked_key_s1, version_s1
-      );
-      assign stash_options_s2[entry] = resolve(stash_candidate_s2[tuple][entry]);
-    end
-
-    // Cycle 2: stash compare, second half
-    assign stash_options_s2[TUPLE_OPTIONS-1:STASH_ENTRIES] = '0;
-    assign stash_best_s2[tuple] = first_hit(stash_options_s2);
-
-    // Cycle 2: bucket compare, first half
-    // The masked key is rebuilt from flops while the macros read, which costs less
-    // than carrying one masked key per tuple.
-    assign masked_key_s2 = acl_apply_mask(key_s2, mask_s2[tuple]);
+    // The mask is not pipelined. The update engine changes a tuple's mask only
+    // while the tuple holds no entry in either version, and then no lookup in
+    // flight can match anything in it.
+    assign care          = care_bits(aclupd_probe_mask[tuple]);
+    assign masked_key_s0 = lookup_key_s0 & care;
+    assign masked_key_s2 = key_s2 & care;
 
     for (genvar way = 0; way < ACL_WAYS; way++) begin : g_way
       logic              bank_enable;
@@ -266,104 +250,112 @@ module brl_acl_probe
           .wdata(arb_probe_acl[tuple][way].wdata),
           .rdata(probe_aclupd_rdata[tuple][way])
       );
+    end
 
-      for (genvar entry = 0; entry < ACL_ENTRIES; entry++) begin : g_entry
-        assign bank_candidate_s2[tuple][way][entry] = compare_entry(
-            probe_aclupd_rdata[tuple][way][entry], masked_key_s2, version_s2
-        );
-        assign tuple_options_s3[tuple][way*ACL_ENTRIES+entry] = resolve(
-            bank_candidate_s3[tuple][way][entry]
-        );
+    // Cycle 2: compare
+    // Bucket entries come straight off the bank outputs. The stash is sampled
+    // one clock after the bank access, so a moved rule stays visible only
+    // because the engine clears the old copy no earlier than the clock in which
+    // it performs the new one.
+    assign candidates_s2 = {aclupd_probe_stash[tuple], probe_aclupd_rdata[tuple]};
+
+    for (genvar option = 0; option < TUPLE_OPTIONS; option++) begin : g_option
+      assign entry_key_equal_s2[tuple][option] = candidates_s2[option].key == masked_key_s2;
+      assign entry_live_s2[tuple][option] = candidates_s2[option].live;
+      assign entry_match_s2[tuple][option].hit = probe_valid_s2
+          & entry_live_s2[tuple][option][version_s2] & entry_key_equal_s2[tuple][option];
+      assign entry_match_s2[tuple][option].body = '{
+              prio: candidates_s2[option].prio,
+              rule: candidates_s2[option].rule,
+              action: candidates_s2[option].action
+          };
+    end
+
+    // Cycle 3: one match per tuple
+    assign tuple_best_s3[tuple] = first_hit(entry_match_s3[tuple]);
+  end
+
+  // Per entry matches
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_hit_s3 <= '0;
+    end else begin
+      for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
+        for (int option = 0; option < TUPLE_OPTIONS; option++) begin
+          entry_hit_s3[tuple][option] <= entry_match_s2[tuple][option].hit;
+        end
       end
     end
-
-    // Cycle 3: bucket compare, second half, and one match per tuple
-    assign tuple_options_s3[tuple][TUPLE_OPTIONS-1] = stash_best_s3[tuple];
-    assign tuple_best_s3[tuple] = first_hit(tuple_options_s3[tuple]);
-  end
-
-  // Pipeline registers
-  // The masks travel with the key, so the compares use the mask that chose the
-  // buckets even if the engine sets a new mask meanwhile.
-  always_ff @(posedge clk) begin
-    if (probe_valid_s0) begin
-      key_s1         <= lookup_key_s0;
-      version_s1     <= key_probe_intake.version;
-      mask_s1        <= aclupd_probe_mask;
-      bucket_addr_s1 <= bucket_addr_s0;
-    end
   end
 
   always_ff @(posedge clk) begin
-    if (probe_valid_s1) begin
-      key_s2             <= key_s1;
-      version_s2         <= version_s1;
-      mask_s2            <= mask_s1;
-      stash_candidate_s2 <= stash_candidate_s1;
+    for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
+      for (int option = 0; option < TUPLE_OPTIONS; option++) begin
+        entry_body_s3[tuple][option] <= entry_match_s2[tuple][option].body;
+      end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (probe_valid_s2) begin
-      bank_candidate_s3 <= bank_candidate_s2;
-      stash_best_s3     <= stash_best_s2;
+  always_comb begin
+    for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
+      for (int option = 0; option < TUPLE_OPTIONS; option++) begin
+        entry_match_s3[tuple][option].hit  = entry_hit_s3[tuple][option];
+        entry_match_s3[tuple][option].body = entry_body_s3[tuple][option];
+      end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (probe_valid_s3) begin
-      tuple_best_s4 <= tuple_best_s3;
-    end
-  end
-
-  // Cycle 4: best of each group of four tuples
+  // Cycle 3: best of each group of four tuples
   always_comb begin
     for (int group = 0; group < GROUPS; group++) begin
-      group_best_s4[group] = best_of_group(tuple_best_s4[group*GROUP_SIZE+:GROUP_SIZE]);
+      group_best_s3[group] = best_of_group(tuple_best_s3[group*GROUP_SIZE+:GROUP_SIZE]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_hit_s4 <= '0;
+    end else begin
+      for (int group = 0; group < GROUPS; group++) begin
+        group_hit_s4[group] <= group_best_s3[group].hit;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (probe_valid_s4) begin
-      group_best_s5 <= group_best_s4;
-    end
-  end
-
-  // Cycle 5: best of the groups
-  always_comb begin
-    finalists_s5 = '0;
     for (int group = 0; group < GROUPS; group++) begin
-      finalists_s5[group] = group_best_s5[group];
+      group_body_s4[group] <= group_best_s3[group].body;
     end
   end
 
-  assign best_s5 = best_of_group(finalists_s5);
-  assign hit_s5  = probe_valid_s5 & best_s5.hit;
+  // Cycle 4: best of the groups
+  always_comb begin
+    finalists_s4 = '0;
+    for (int group = 0; group < GROUPS; group++) begin
+      finalists_s4[group].hit  = group_hit_s4[group];
+      finalists_s4[group].body = group_body_s4[group];
+    end
+  end
+
+  assign best_s4 = best_of_group(finalists_s4);
 
   // Delay line to the merge stage
+  // Rule and action load every clock and are read only beside their hit bit.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       delay_hit_q <= '0;
     end else begin
-      delay_hit_q <= {delay_hit_q[DELAY_STAGES-2:0], hit_s5};
+      delay_hit_q <= {delay_hit_q[DELAY_STAGES-2:0], best_s4.hit};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (hit_s5) begin
-      delay_rule_q[0]   <= best_s5.rule;
-      delay_action_q[0] <= best_s5.action;
-    end
-    for (int stage = 1; stage < DELAY_STAGES; stage++) begin
-      if (delay_hit_q[stage-1]) begin
-        delay_rule_q[stage]   <= delay_rule_q[stage-1];
-        delay_action_q[stage] <= delay_action_q[stage-1];
-      end
-    end
+    delay_rule_q   <= {delay_rule_q[DELAY_STAGES-2:0], best_s4.body.rule};
+    delay_action_q <= {delay_action_q[DELAY_STAGES-2:0], best_s4.body.action};
   end
 
-  // Result in cycle 35
-  // A miss takes the default action current in the merge cycle.
+  // Result in the merge cycle
+  // A miss takes the default action current in that cycle.
   always_comb begin
     probe_pipe_result.acl_hit = delay_hit_q[DELAY_STAGES-1];
     if (delay_hit_q[DELAY_STAGES-1]) begin

@@ -324,12 +324,19 @@ package brl_pkg;
   // Fixed hashes. Each is a CRC-16 of the key, reduced to the table's index
   // width. We precompute the CRC as a constant XOR matrix at elaboration, so
   // every output bit is one XOR tree and simulation stays fast.
+  //
+  // An ACL key is first folded to at most 32 bits and only the fold goes
+  // through the matrix, which costs about a third of a full 315-bit matrix. The
+  // two ways fold modulo different widths (32 and 29), so two keys that differ
+  // in two bits never share both buckets.
   localparam int ACL_KEY_W = $bits(acl_key_t);
+  localparam int ACL_FOLD_W = 32;
+  localparam int ACL_FOLD_USED[2] = '{32, 29};
   localparam int HOST_KEY_W = VRF_W + ADDR_W;
   localparam logic [15:0] HASH_POLY[2] = '{16'h1021, 16'h8005};
   localparam logic [15:0] HASH_SEED[2] = '{16'h1D0F, 16'hFFFF};
 
-  typedef logic [15:0][ACL_KEY_W-1:0] acl_hash_matrix_t;
+  typedef logic [15:0][ACL_FOLD_W-1:0] acl_hash_matrix_t;
   typedef logic [15:0][HOST_KEY_W-1:0] host_hash_matrix_t;
 
   function automatic logic [15:0] crc16_step(input logic [15:0] crc, input logic bit_in,
@@ -337,10 +344,10 @@ package brl_pkg;
     return {crc[14:0], 1'b0} ^ ((crc[15] ^ bit_in) ? poly : 16'h0000);
   endfunction
 
-  function automatic logic [15:0] acl_crc(input logic [ACL_KEY_W-1:0] bits, input logic way);
+  function automatic logic [15:0] acl_crc(input logic [ACL_FOLD_W-1:0] bits, input logic way);
     logic [15:0] crc;
     crc = HASH_SEED[way];
-    for (int i = 0; i < ACL_KEY_W; i++) crc = crc16_step(crc, bits[i], HASH_POLY[way]);
+    for (int i = 0; i < ACL_FOLD_USED[way]; i++) crc = crc16_step(crc, bits[i], HASH_POLY[way]);
     return crc;
   endfunction
 
@@ -354,8 +361,9 @@ package brl_pkg;
   function automatic acl_hash_matrix_t acl_hash_matrix(input logic way);
     acl_hash_matrix_t m;
     logic [15:0] column;
-    for (int i = 0; i < ACL_KEY_W; i++) begin
-      column = acl_crc(ACL_KEY_W'(1) << i, way) ^ acl_crc('0, way);
+    m = '0;
+    for (int i = 0; i < ACL_FOLD_USED[way]; i++) begin
+      column = acl_crc(ACL_FOLD_W'(1) << i, way) ^ acl_crc('0, way);
       for (int j = 0; j < 16; j++) m[j][i] = column[j];
     end
     return m;
@@ -379,12 +387,26 @@ package brl_pkg;
   };
   localparam logic [15:0] HOST_HASH_BASE[2] = '{host_crc('0, 1'b0), host_crc('0, 1'b1)};
 
+  // A call with a variable way builds both hashes and a mux
   function automatic logic [ACL_AW-1:0] acl_hash(input acl_key_t key, input logic way);
-    logic [ACL_AW-1:0] index;
-    for (int j = 0; j < ACL_AW; j++) begin
-      index[j] = ^(key & ACL_HASH_MATRIX[way][j]) ^ ACL_HASH_BASE[way][j];
+    logic [ACL_KEY_W+ACL_FOLD_W-1:0] padded;
+    logic [1:0][ACL_FOLD_W-1:0] folded;
+    logic [1:0][ACL_AW-1:0] index;
+    padded = {{ACL_FOLD_W{1'b0}}, key};
+    folded = '0;
+    for (int base = 0; base < ACL_KEY_W; base += ACL_FOLD_USED[0]) begin
+      folded[0] ^= padded[base+:ACL_FOLD_W];
     end
-    return index;
+    for (int base = 0; base < ACL_KEY_W; base += ACL_FOLD_USED[1]) begin
+      folded[1][ACL_FOLD_USED[1]-1:0] ^= padded[base+:ACL_FOLD_USED[1]];
+    end
+
+    for (int w = 0; w < 2; w++) begin
+      for (int j = 0; j < ACL_AW; j++) begin
+        index[w][j] = ^(folded[w] & ACL_HASH_MATRIX[w][j]) ^ ACL_HASH_BASE[w][j];
+      end
+    end
+    return index[way];
   endfunction
 
   function automatic logic [HOST_AW-1:0] host_hash(input logic [VRF_W-1:0] vrf,

@@ -3,7 +3,8 @@ module brl_acl_probe_chk
   import brl_pkg::*;
 #(
     localparam int ACL_WAYS = 2,
-    localparam int TUPLE_OPTIONS = ACL_WAYS * ACL_ENTRIES + 1,
+    localparam int BUCKET_OPTIONS = ACL_WAYS * ACL_ENTRIES,
+    localparam int TUPLE_OPTIONS = BUCKET_OPTIONS + STASH_ENTRIES,
     localparam int MATCH_W = 1 + PRIO_W + RULE_W + ACTION_W
 ) (
     input logic                                                         clk,
@@ -17,8 +18,12 @@ module brl_acl_probe_chk
     input logic        [NUM_TUPLES-1:0][              1:0]              arb_probe_acl_valid,
     input acl_result_t                                                  probe_pipe_result,
     input logic                                                         probe_valid_s0,
-    input logic                                                         probe_valid_s3,
-    input logic        [NUM_TUPLES-1:0][TUPLE_OPTIONS-1:0][MATCH_W-1:0] tuple_options_s3
+    input logic                                                         probe_valid_s2,
+    input logic                                                         version_s2,
+    input logic        [NUM_TUPLES-1:0][TUPLE_OPTIONS-1:0]              entry_key_equal_s2,
+    input logic        [NUM_TUPLES-1:0][TUPLE_OPTIONS-1:0][        1:0] entry_live_s2,
+    input logic        [NUM_TUPLES-1:0][TUPLE_OPTIONS-1:0][MATCH_W-1:0] entry_match_s3,
+    input logic        [NUM_TUPLES-1:0][      MATCH_W-1:0]              tuple_best_s3
 );
 
   // Intake history
@@ -33,7 +38,8 @@ module brl_acl_probe_chk
   end
 
   // Matching copies inside one tuple
-  // Each option is the probe's match_t, with the hit flag in its top bit.
+  // Each option is the probe's match_t, with the hit flag in its top bit and
+  // the priority right below it.
   logic [NUM_TUPLES-1:0] copies_differ_s3;
 
   always_comb begin
@@ -41,11 +47,57 @@ module brl_acl_probe_chk
       copies_differ_s3[tuple] = 1'b0;
       for (int first = 0; first < TUPLE_OPTIONS; first++) begin
         for (int second = first + 1; second < TUPLE_OPTIONS; second++) begin
-          if (tuple_options_s3[tuple][first][MATCH_W-1]
-              && tuple_options_s3[tuple][second][MATCH_W-1]
-              && tuple_options_s3[tuple][first] != tuple_options_s3[tuple][second]) begin
+          if (entry_match_s3[tuple][first][MATCH_W-1]
+              && entry_match_s3[tuple][second][MATCH_W-1]
+              && entry_match_s3[tuple][first] != entry_match_s3[tuple][second]) begin
             copies_differ_s3[tuple] = 1'b1;
           end
+        end
+      end
+    end
+  end
+
+  // Entries that may hit in the next clock
+  logic [NUM_TUPLES-1:0][TUPLE_OPTIONS-1:0] allowed_s3;
+
+  always_ff @(posedge clk) begin
+    for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
+      for (int option = 0; option < TUPLE_OPTIONS; option++) begin
+        allowed_s3[tuple][option] <= probe_valid_s2 && entry_key_equal_s2[tuple][option]
+            && entry_live_s2[tuple][option][version_s2];
+      end
+    end
+  end
+
+  // Cover conditions
+  logic stash_match_s3;
+  logic way0_match_s3;
+  logic way1_match_s3;
+  logic version_filtered_s2;
+  logic tuple_tie_s3;
+
+  always_comb begin
+    stash_match_s3      = 1'b0;
+    way0_match_s3       = 1'b0;
+    way1_match_s3       = 1'b0;
+    version_filtered_s2 = 1'b0;
+    tuple_tie_s3        = 1'b0;
+    for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
+      for (int option = 0; option < TUPLE_OPTIONS; option++) begin
+        if (entry_match_s3[tuple][option][MATCH_W-1]) begin
+          if (option >= BUCKET_OPTIONS) stash_match_s3 = 1'b1;
+          else if (option >= ACL_ENTRIES) way1_match_s3 = 1'b1;
+          else way0_match_s3 = 1'b1;
+        end
+        if (probe_valid_s2 && entry_key_equal_s2[tuple][option]
+            && entry_live_s2[tuple][option] == (version_s2 ? 2'b01 : 2'b10)) begin
+          version_filtered_s2 = 1'b1;
+        end
+      end
+      for (int other = tuple + 1; other < NUM_TUPLES; other++) begin
+        if (tuple_best_s3[tuple][MATCH_W-1] && tuple_best_s3[other][MATCH_W-1]
+            && tuple_best_s3[tuple][MATCH_W-2-:PRIO_W] == tuple_best_s3[other][MATCH_W-2-:PRIO_W]) begin
+          tuple_tie_s3 = 1'b1;
         end
       end
     end
@@ -84,8 +136,28 @@ module brl_acl_probe_chk
   // One rule per tuple and version
   for (genvar tuple = 0; tuple < NUM_TUPLES; tuple++) begin : g_tuple
     copies_identical :
-    assert property (probe_valid_s3 |-> !copies_differ_s3[tuple]);
+    assert property (!copies_differ_s3[tuple]);
   end
+
+  // A hit needs a valid lookup, an equal key and the live bit of its version
+  for (genvar tuple = 0; tuple < NUM_TUPLES; tuple++) begin : g_filter
+    for (genvar option = 0; option < TUPLE_OPTIONS; option++) begin : g_option
+      hit_needs_live :
+      assert property (entry_match_s3[tuple][option][MATCH_W-1] |-> allowed_s3[tuple][option]);
+    end
+  end
+
+  // Coverage
+  cov_stash_match :
+  cover property (stash_match_s3);
+  cov_bucket_match_way0 :
+  cover property (way0_match_s3);
+  cov_bucket_match_way1 :
+  cover property (way1_match_s3);
+  cov_version_filtered :
+  cover property (version_filtered_s2);
+  cov_tuple_tie :
+  cover property (tuple_tie_s3);
 
   // Result
   result_known :

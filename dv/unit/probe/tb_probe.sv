@@ -26,6 +26,24 @@ module tb_probe;
     OP_WAIT
   } op_e;
 
+  // Moves between a bucket and the stash, by the clock of the stash change
+  // against the bank write. Early and late ones break the clearing rule by one
+  // clock on purpose, to pin down the clock in which the stash is sampled.
+  typedef enum int {
+    MOVE_LOOSE,
+    MOVE_STASH_EARLY,
+    MOVE_SAME_EDGE,
+    MOVE_STASH_LATE
+  } move_e;
+
+  // A lookup in flight, from intake to its stash compare
+  typedef struct {
+    bit       probe;
+    acl_key_t key;
+    logic     version;
+    int       cycle;
+  } flight_t;
+
   typedef struct {
     int                  tuple;
     acl_key_t            key;
@@ -34,6 +52,8 @@ module tb_probe;
     logic [RULE_W-1:0]   rule;
     logic [ACTION_W-1:0] action;
     bit                  frozen;
+    bit                  breaks_rule;
+    int                  stash_cycle;
     loc_e                home;
     int                  home_index;
     int                  home_entry;
@@ -54,6 +74,7 @@ module tb_probe;
     logic [1:0] live;
     int         copies_delta;
     int         wait_cycles;
+    bit         paired;
   } op_t;
 
   typedef struct {
@@ -109,10 +130,7 @@ module tb_probe;
   acl_bucket_t read_expected;
   int          read_tuple;
   int          read_way;
-  bit          previous_probe;
-  acl_key_t    previous_key;
-  logic        previous_version;
-  int          previous_cycle;
+  flight_t     in_flight        [         2];
   int          reset_left;
   int          focus_rule;
 
@@ -132,8 +150,12 @@ module tb_probe;
   longint      version_hits     [         2];
   longint      twin_hits;
   longint      reads_checked;
-  longint      tight_moves;
   longint      loose_moves;
+  longint      moves_by_kind    [         4];
+  longint      gap_misses;
+  longint      late_copy_hits;
+  longint      filtered_lookups;
+  longint      stash_toggles;
   longint      toggles;
   longint      reset_lookups;
 
@@ -227,8 +249,25 @@ module tb_probe;
     tie  = 0;
     foreach (rules[index]) begin
       int tuple;
-      tuple = rules[index].tuple;
-      if (rules[index].live[version] && rules[index].key == (key & tuple_care[tuple])) begin
+      bit visible;
+      tuple   = rules[index].tuple;
+      visible = rules[index].bank_copies + rules[index].stash_copies > 0;
+      if (rules[index].key == (key & tuple_care[tuple])) begin
+        if (rules[index].live[!version] && !rules[index].live[version]) filtered_lookups++;
+        if (rules[index].live[version] && !visible) begin
+          if (!rules[index].breaks_rule) begin
+            $display("ERROR: rule %0d lost every copy in a move that keeps the clearing rule",
+                     index);
+            errors++;
+          end
+          gap_misses++;
+        end
+        if (rules[index].live[version] && rules[index].breaks_rule
+            && rules[index].bank_copies == 0 && rules[index].stash_cycle == cycle) begin
+          late_copy_hits++;
+        end
+      end
+      if (rules[index].live[version] && visible && rules[index].key == (key & tuple_care[tuple])) begin
         if (best < 0 || rules[index].prio > rules[best].prio) begin
           best = index;
           tie  = 0;
@@ -330,6 +369,8 @@ module tb_probe;
     rule.rule = RULE_W'(rules.size() * 40503 + 1);
     rule.action = ACTION_W'($urandom);
     rule.frozen = twin_pair;
+    rule.breaks_rule = 0;
+    rule.stash_cycle = -1;
     rule.bank_copies = 0;
     rule.stash_copies = 0;
     rules.push_back(rule);
@@ -452,7 +493,7 @@ module tb_probe;
     int         from_entry;
     op_t        copy;
     op_t        clear;
-    bit         tight;
+    move_e      kind;
     acl_entry_t value;
     tuple      = rules[index].tuple;
     from_kind  = rules[index].home;
@@ -461,7 +502,7 @@ module tb_probe;
     value      = entry_of(index);
 
     // The old home stays owned until the clear, so the new one is another slot
-    if (!place(index, from_kind == LOC_STASH ? 0 : 30)) return;
+    if (!place(index, from_kind == LOC_STASH ? 0 : 50)) return;
     claim(index);
     if (from_kind == LOC_STASH) stash_owner[tuple][from_index] = -1;
     else bank_owner[tuple][int'(from_kind)][from_index][from_entry] = -1;
@@ -471,18 +512,55 @@ module tb_probe;
     else clear = bank_op(tuple, int'(from_kind), from_index, from_entry, '0, -1);
     clear.rule_index = index;
 
-    // A tight move makes the bank write and the stash change visible to the same lookup
-    tight = $urandom_range(0, 1) == 1 && (from_kind == LOC_STASH || rules[index].home == LOC_STASH);
-    if (tight) begin
-      tight_moves++;
-      if (from_kind == LOC_STASH) begin
-        ops.push_back(copy);
-        ops.push_back(clear);
-      end else begin
-        ops.push_back(clear);
-        ops.push_back(copy);
-      end
-    end else begin
+    // A stash change made in the same step as a bank write lands one clock
+    // ahead of it. The same edge means the stash flop and the bank change at
+    // one clock edge, which is what the clearing rule allows at its limit.
+    kind = MOVE_LOOSE;
+    if ((from_kind == LOC_STASH) != (rules[index].home == LOC_STASH)) begin
+      kind = $urandom_range(0, 9) == 0 ? MOVE_LOOSE : move_e'($urandom_range(1, 3));
+    end
+    moves_by_kind[int'(kind)]++;
+    rules[index].breaks_rule = 0;
+    if (from_kind == LOC_STASH) begin
+      unique case (kind)
+        MOVE_STASH_EARLY: begin
+          rules[index].breaks_rule = 1;
+          copy.paired = 1;
+          ops.push_back(copy);
+          ops.push_back(clear);
+        end
+        MOVE_SAME_EDGE: begin
+          ops.push_back(copy);
+          ops.push_back(clear);
+        end
+        MOVE_STASH_LATE: begin
+          ops.push_back(copy);
+          ops.push_back(wait_op(0));
+          ops.push_back(clear);
+        end
+        default: ;
+      endcase
+    end else if (rules[index].home == LOC_STASH) begin
+      unique case (kind)
+        MOVE_STASH_EARLY: begin
+          clear.paired = 1;
+          ops.push_back(clear);
+          ops.push_back(copy);
+        end
+        MOVE_SAME_EDGE: begin
+          ops.push_back(clear);
+          ops.push_back(copy);
+        end
+        MOVE_STASH_LATE: begin
+          rules[index].breaks_rule = 1;
+          ops.push_back(clear);
+          ops.push_back(wait_op(0));
+          ops.push_back(copy);
+        end
+        default: ;
+      endcase
+    end
+    if (kind == MOVE_LOOSE) begin
       loose_moves++;
       ops.push_back(copy);
       ops.push_back(wait_op(
@@ -496,7 +574,14 @@ module tb_probe;
     int pick;
     if (rules.size() == 0) return;
     index = $urandom_range(0, rules.size() - 1);
-    pick = $urandom_range(0, 99);
+    pick  = $urandom_range(0, 99);
+
+    // Half the moves and some live changes start from the stash when it holds anything
+    if (pick < 25 || (pick >= 50 && pick < 65)) begin
+      int stashed[$];
+      foreach (rules[other]) if (rules[other].home == LOC_STASH) stashed.push_back(other);
+      if (stashed.size() > 0) index = stashed[$urandom_range(0, stashed.size()-1)];
+    end
     focus_rule = index;
     if (pick < 50) begin
       plan_move(index);
@@ -513,6 +598,7 @@ module tb_probe;
         op.live = live;
         ops.push_back(op);
         toggles++;
+        if (op.kind == OP_STASH) stash_toggles++;
       end
     end else begin
       op_t op;
@@ -528,6 +614,7 @@ module tb_probe;
   function automatic void apply_effect(input op_t op);
     if (op.rule_index < 0) return;
     if (op.sets_live) rules[op.rule_index].live = op.live;
+    if (op.kind == OP_STASH && op.copies_delta > 0) rules[op.rule_index].stash_cycle = cycle;
     if (op.kind == OP_STASH) rules[op.rule_index].stash_copies += op.copies_delta;
     else rules[op.rule_index].bank_copies += op.copies_delta;
   endfunction
@@ -542,7 +629,7 @@ module tb_probe;
       acl_key_t care;
       // Most of these aim at the rule being moved or changed
       index = $urandom_range(0, rules.size() - 1);
-      if (pick < 3 && ops.size() > 0 && focus_rule >= 0) index = focus_rule;
+      if (pick < 4 && ops.size() > 0 && focus_rule >= 0) index = focus_rule;
       care = care_bits(aclupd_probe_mask[rules[index].tuple]);
       key  = rules[index].key | (random_key(rules[index].key.fam) & ~care);
     end else if (pick < 8) begin
@@ -580,8 +667,10 @@ module tb_probe;
   endfunction
 
   // One clock of the testbench, run at the falling edge. A bank write driven in
-  // this clock is seen by lookups from the next clock on, and a stash change made
-  // now is seen by the lookup whose bank read is in this clock.
+  // this clock is seen by lookups whose bank read comes later. A stash change
+  // made now acts like a stash flop loaded at the last rising edge, and it is
+  // seen by the lookup whose bank data returns in this clock, the one that
+  // entered intake two steps ago.
   task automatic step(input int probe_percent, input int plan_percent);
     expect_t  want;
     bit       probe;
@@ -661,14 +750,20 @@ module tb_probe;
               read_way      = op.way;
             end
             void'(ops.pop_front());
+            if (op.paired && ops.size() > 0 && ops[0].kind == OP_STASH) begin
+              aclupd_probe_stash[ops[0].tuple][ops[0].entry] = ops[0].value;
+              apply_effect(ops[0]);
+              void'(ops.pop_front());
+            end
           end
         end
       endcase
     end
 
-    // Reference answer for the lookup whose banks are read in this clock
-    if (previous_probe) begin
-      expected[int'((previous_cycle+STG_MERGE)%RING)] = classify(previous_key, previous_version);
+    // Reference answer for the lookup whose bank data returns in this clock
+    if (in_flight[1].probe) begin
+      expected[int'((in_flight[1].cycle+STG_MERGE)%RING)] =
+          classify(in_flight[1].key, in_flight[1].version);
     end
 
     // Next intake
@@ -676,10 +771,8 @@ module tb_probe;
     key              = lookup_key();
     version          = 1'($urandom);
     key_probe_intake = rst_n ? make_intake(probe, key, version) : '0;
-    previous_probe   = probe;
-    previous_key     = key;
-    previous_version = version;
-    previous_cycle   = cycle;
+    in_flight[1]     = in_flight[0];
+    in_flight[0]     = '{probe: probe, key: key, version: version, cycle: cycle};
     if ($urandom_range(0, 499) == 0) cmd_default_action = ACTION_W'($urandom);
 
     @(negedge clk);
@@ -691,7 +784,7 @@ module tb_probe;
     rst_n = 1'b0;
     #1;
     reset_left = RESET_CYCLES;
-    previous_probe = 0;
+    foreach (in_flight[slot]) in_flight[slot].probe = 0;
     foreach (expected[slot]) expected[slot] = '{hit: 0, rule: '0, action: '0};
   endtask
 
@@ -709,7 +802,7 @@ module tb_probe;
         end
       end
       key_probe_intake = '0;
-      previous_probe   = 0;
+      foreach (in_flight[slot]) in_flight[slot].probe = 0;
       @(negedge clk);
       cycle++;
     end
@@ -731,11 +824,11 @@ module tb_probe;
     void'($urandom(seed));
     $display("tb_probe: seed %0d, %0d tuples", seed, NUM_TUPLES);
 
-    errors              = 0;
-    cycle               = 0;
-    effect_pending      = 0;
-    read_pending        = 0;
-    previous_probe      = 0;
+    errors         = 0;
+    cycle          = 0;
+    effect_pending = 0;
+    read_pending   = 0;
+    foreach (in_flight[slot]) in_flight[slot] = '{probe: 0, key: '0, version: 0, cycle: 0};
     reset_left          = 0;
     focus_rule          = -1;
     key_probe_intake    = '0;
@@ -756,7 +849,7 @@ module tb_probe;
         if (phase == 1 && count == STREAM_CYCLES / 2) start_reset();
         if (count >= 1000 && count < 1000 + FULL_RATE_CYCLES) step(100, 40);
         else step(85, 40);
-        if (phase == 1 && count > STREAM_CYCLES / 2 && count < STREAM_CYCLES / 2 + 60 && previous_probe)
+        if (phase == 1 && count > STREAM_CYCLES / 2 && count < STREAM_CYCLES / 2 + 60 && in_flight[0].probe)
           reset_lookups++;
       end
       ops.delete();
@@ -779,8 +872,14 @@ module tb_probe;
     require("version 1 hits", version_hits[1]);
     require("version twin hits", twin_hits);
     require("update reads", reads_checked);
-    require("tight moves", tight_moves);
     require("loose moves", loose_moves);
+    require("moves, stash one clock early", moves_by_kind[MOVE_STASH_EARLY]);
+    require("moves, same edge", moves_by_kind[MOVE_SAME_EDGE]);
+    require("moves, stash one clock late", moves_by_kind[MOVE_STASH_LATE]);
+    require("misses in an early-clear gap", gap_misses);
+    require("hits on a late stash copy", late_copy_hits);
+    require("lookups filtered by version", filtered_lookups);
+    require("stash live bit changes", stash_toggles);
     require("live bit changes", toggles);
     require("lookups after reset", reset_lookups);
 
