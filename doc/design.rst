@@ -158,6 +158,99 @@ drives them to the probe. It reads and writes the bucket banks through the
 arbiter like the route engine. It owns the active version bit, which it flips
 in a clock of its choosing between two lookups, and ``brl_key`` samples it.
 
+The engine runs one stage command at a time and has one port per way. Each
+port holds one request (address, write flag, tuple) until its grant, and
+registers the bucket it reads in the clock after the grant. That register is
+the only copy of a bucket in the engine. One tuple mux per way feeds it, and
+every consumer (the duplicate compare, the path search, the writes and the
+cleanup) works from the register. A write is always formed from the bucket
+read back just before it, with one entry replaced or some live bits changed,
+so the write data is logic on the register and not a second register. Both
+stay unchanged until the grant.
+
+An add masks its key on acceptance. In the next clock the two hash units
+give the home buckets, both reads are issued, and the key is compared with
+the tuple's four stash entries. When both buckets are back, a match live in
+the inactive version in a bucket or the stash answers duplicate. Otherwise
+the rule is written into a free slot, in the bucket with more free slots.
+A delete clears the inactive live bit of the matching entry, in its bucket
+or in the stash. A stage command completes in the clock after its last write
+is granted, and the grant is the clock in which the write is performed, so
+an acl_commit queued behind it never flips the version over a write that is
+still waiting for a slot.
+
+When both home buckets are full, we search a cuckoo path. It starts in a
+random home bucket (node 0) and evicts a random slot. The hash unit of the
+other way turns the victim's key into its alternate bucket, which becomes
+the next node and is read. The alternate must not already be a node of the
+path in that way, nor the other home bucket. If it is, the other slot gets
+one try, and after that the search gives up. The search stops at the first
+node with a free slot, or gives up when node 8 is full, which bounds a path
+at 8 moves. The path is kept as one address and one slot per node and
+nothing else. A search that gives up changes nothing in the banks. The rule
+then goes into a free stash entry, or the answer is table full.
+
+The path is executed from the free end back. Step j re-reads node j and node
+j-1, which are in different ways, so both reads run in parallel. Node j is
+then written with the entry of node j-1 in the slot that was free or evicted,
+and the next step starts only after that write is granted. Node 0 finally
+takes the new rule. For example, with nodes 0 (way 1), 1 (way 0) and 2 (way
+1), where node 2 has a free slot, the engine reads nodes 2 and 1, writes node
+2, reads nodes 1 and 0, writes node 1, reads node 0 and writes it. Each hash
+unit serves both the home bucket of its way (in decode) and the alternate
+bucket of a victim leaving the other way (in the search), because the two
+are never needed in the same clock.
+
+acl_commit flips the version in one clock and completes. Cleanup waits
+``ACL_DRAIN_CLOCKS`` + 2 clocks, so that the last lookup of the old version
+has passed its compares, and copies the active live bit into the inactive
+one. The stash of every tuple is cleaned in one clock. The buckets come from
+a list of the buckets written since the previous commit, which ``brl_acl_clean``
+keeps in a RAM of 2,048 entries ({way, tuple, address}). Every stage write
+adds one entry in the clock it is performed. Cleanup then reads each listed
+bucket once and writes it back only if its inactive bits differ. A bucket
+written twice in one batch is listed twice, and the second visit finds it
+clean and writes nothing. A batch with more than 2,048 stage writes stops
+filling the list, and cleanup then sweeps both ways of every bucket of the
+tuples the batch touched. The next ACL command waits until cleanup ends.
+
+The probe compares a lookup's bucket entries straight off the bank outputs
+and its stash against the engine's stash flops, both in the clock after the
+bank access, with the lookup's version bit applied there. A lookup that
+takes the banks in clock T therefore sees every bank write performed before
+T and every stash change made up to and including T. No update write is
+performed in T itself, because the lookup holds every ACL bank in that clock.
+Every move copies before it clears, with one rule: the old copy is cleared no
+earlier than the clock in which the new copy is performed. With the new copy
+performed in clock N and the old one cleared in clock O (O ≥ N), the lookup
+finds the rule in every case:
+
+====================  ================================  ================================
+Move                  New copy seen when                Otherwise the old copy is seen
+====================  ================================  ================================
+Bucket to bucket      N < T                             N > T, so O > T and the clear is
+                                                        not yet performed
+Bucket to stash       N ≤ T                             N > T, so O > T
+Stash to bucket       N < T                             N > T, so O ≥ T + 1, and a flop
+                                                        cleared in T + 1 still holds the
+                                                        entry when it is compared
+====================  ================================  ================================
+
+At the edges of the stash offset, a bucket to stash move with N = T shows
+the lookup both copies, because the stash flop holds the new copy in T + 1
+and the bucket clear cannot be performed before T + 1. A stash to bucket
+move with N = O = T + 1 shows it the old stash copy only. The third row is
+where the rule matters: if the stash were cleared one clock before the new
+bucket copy is performed (O = T, N = T + 1), this lookup would miss the rule.
+
+The engine moves entries only between buckets. A rule enters a stash only
+as a new rule, live in the inactive version, and leaves it only through a
+stage delete and the cleanup after a commit. The second and third rows are
+therefore not exercised today, and they hold for any later engine that moves
+entries through the stash under the same rule. In a bucket to bucket move the
+old copy is overwritten at least three clocks after the new copy is
+performed, because the next step re-reads its buckets first.
+
 Reset and initialization
 ------------------------
 

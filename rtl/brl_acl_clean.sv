@@ -1,12 +1,12 @@
-// ACL cleanup after a commit. Once the last lookup of the old version has
-// passed the compares, we copy the active live bit into the inactive one in
-// every bucket written since the previous commit, with one walker per way.
-// Written buckets are kept in a short list per way. When a list overflows,
-// both walkers sweep every bucket of the tuples touched instead.
+// ACL cleanup after a commit. Stage writes record their bucket in a list RAM.
+// Once the last lookup of the old version has passed the compares, we clean
+// the stash in one clock and then visit every listed bucket: one read, and a
+// write only if the inactive live bits differ from the active ones. A batch
+// that overflows the list sweeps every bucket of the tuples it touched instead.
 module brl_acl_clean
   import brl_pkg::*;
 #(
-    parameter  int LIST_DEPTH  = 16,
+    parameter  int LIST_DEPTH  = 2048,
     localparam int TUPLE_IDX_W = NUM_TUPLES > 1 ? $clog2(NUM_TUPLES) : 1,
     localparam int FREED_W     = $clog2(ACL_ENTRIES + 1)
 ) (
@@ -16,64 +16,78 @@ module brl_acl_clean
     input logic upd_clean_start,
     input logic upd_clean_version,
 
-    input logic [1:0]                  upd_clean_record_valid,
-    input logic [1:0][TUPLE_IDX_W-1:0] upd_clean_record_tuple,
-    input logic [1:0][     ACL_AW-1:0] upd_clean_record_addr,
+    input logic                   upd_clean_record_valid,
+    input logic                   upd_clean_record_way,
+    input logic [TUPLE_IDX_W-1:0] upd_clean_record_tuple,
+    input logic [     ACL_AW-1:0] upd_clean_record_addr,
 
-    output logic        [1:0]                  clean_upd_issue,
-    output logic        [1:0][TUPLE_IDX_W-1:0] clean_upd_issue_tuple,
-    output acl_acc_t    [1:0]                  clean_upd_issue_acc,
-    input  logic        [1:0]                  upd_clean_grant,
-    input  logic        [1:0]                  upd_clean_land,
-    input  acl_bucket_t [1:0]                  upd_clean_bucket,
+    output logic                          clean_upd_issue,
+    output logic                          clean_upd_issue_write,
+    output logic                          clean_upd_issue_way,
+    output logic        [TUPLE_IDX_W-1:0] clean_upd_issue_tuple,
+    output logic        [     ACL_AW-1:0] clean_upd_issue_addr,
+    input  logic        [            1:0] upd_clean_grant,
+    input  logic        [            1:0] upd_clean_land,
+    input  acl_bucket_t [            1:0] upd_clean_bucket,
 
-    output logic                        clean_upd_stash,
-    output logic [1:0]                  clean_upd_free_valid,
-    output logic [1:0][TUPLE_IDX_W-1:0] clean_upd_free_tuple,
-    output logic [1:0][    FREED_W-1:0] clean_upd_free_count,
-    output logic                        clean_upd_finish,
-    output logic                        clean_upd_busy
+    output logic                   clean_upd_stash,
+    output logic                   clean_upd_free_valid,
+    output logic [TUPLE_IDX_W-1:0] clean_upd_free_tuple,
+    output logic [    FREED_W-1:0] clean_upd_free_count,
+    output logic                   clean_upd_finish,
+    output logic                   clean_upd_busy
 );
 
-  localparam int LIST_COUNT_W = $clog2(LIST_DEPTH + 1);
-  localparam int LIST_IDX_W = $clog2(LIST_DEPTH);
+  localparam int LIST_AW = $clog2(LIST_DEPTH);
+  localparam int LIST_COUNT_W = LIST_AW + 1;
   localparam int DRAIN_W = $clog2(ACL_DRAIN_CLOCKS + 3);
+  localparam int SWEEP_W = TUPLE_IDX_W + ACL_AW + 1;
 
   // The last lookup of the old version enters cycle 0 in the clock after the
   // flip, so we add two clocks to the probe's drain time before any write.
   localparam logic [DRAIN_W-1:0] DRAIN_WAIT = DRAIN_W'(ACL_DRAIN_CLOCKS + 2);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     CLEAN_IDLE,
     CLEAN_DRAIN,
     CLEAN_STASH,
-    CLEAN_WALK
+    CLEAN_NEXT,
+    CLEAN_FETCH,
+    CLEAN_READ,
+    CLEAN_WRITE
   } clean_state_e;
 
-  typedef enum logic [1:0] {
-    WALK_IDLE,
-    WALK_NEXT,
-    WALK_READ,
-    WALK_WRITE
-  } walk_state_e;
-
   typedef struct packed {
+    logic                   way;
     logic [TUPLE_IDX_W-1:0] tuple;
     logic [ACL_AW-1:0]      addr;
   } bucket_ref_t;
 
-  clean_state_e                                    state_q;
-  logic         [   DRAIN_W-1:0]                   drain_count_q;
-  logic                                            version_q;
-  logic         [NUM_TUPLES-1:0]                   touched_q;
-  logic                                            overflow_q;
-  bucket_ref_t  [           1:0][  LIST_DEPTH-1:0] list_q;
-  logic         [           1:0][LIST_COUNT_W-1:0] list_count_q;
-  walk_state_e  [           1:0]                   walk_state_q;
-  logic                                            walks_done;
-  logic         [           1:0]                   record_seen;
-  logic         [           1:0]                   record_new;
-  logic         [           1:0]                   list_full;
+  clean_state_e                    state_q;
+  logic         [     DRAIN_W-1:0] drain_count_q;
+  logic                            version_q;
+  logic         [  NUM_TUPLES-1:0] touched_q;
+  logic                            overflow_q;
+  logic         [LIST_COUNT_W-1:0] list_count_q;
+  logic         [LIST_COUNT_W-1:0] index_q;
+  logic         [     SWEEP_W-1:0] sweep_q;
+  logic                            sweep_end_q;
+  bucket_ref_t                     current_q;
+  logic         [     FREED_W-1:0] freed_q;
+
+  logic                            list_full;
+  logic                            list_enable;
+  logic                            list_write;
+  logic         [     LIST_AW-1:0] list_addr;
+  bucket_ref_t                     list_wdata;
+  bucket_ref_t                     list_rdata;
+  bucket_ref_t                     sweep_ref;
+  logic                            sweep_last;
+  logic         [   TUPLE_IDX_W:0] first_tuple;
+  logic         [   TUPLE_IDX_W:0] following_tuple;
+  acl_bucket_t                     bucket;
+  logic                            changed;
+  logic         [     FREED_W-1:0] freed;
 
   function automatic logic [TUPLE_IDX_W:0] next_touched(input logic [NUM_TUPLES-1:0] touched,
                                                         input int after);
@@ -87,10 +101,110 @@ module brl_acl_clean
     return found;
   endfunction
 
-  assign clean_upd_busy   = state_q != CLEAN_IDLE;
-  assign clean_upd_stash  = state_q == CLEAN_STASH;
-  assign walks_done       = walk_state_q[0] == WALK_IDLE && walk_state_q[1] == WALK_IDLE;
-  assign clean_upd_finish = state_q == CLEAN_WALK && walks_done;
+  assign clean_upd_busy = state_q != CLEAN_IDLE;
+  assign clean_upd_stash = state_q == CLEAN_STASH;
+  assign clean_upd_finish = state_q == CLEAN_NEXT && (overflow_q ? sweep_end_q : index_q == list_count_q);
+
+  // Written buckets
+  assign list_full = list_count_q == LIST_COUNT_W'(LIST_DEPTH);
+  assign list_write = upd_clean_record_valid && !list_full;
+  assign list_enable = list_write || state_q == CLEAN_NEXT && !overflow_q;
+  assign list_addr = list_write ? list_count_q[LIST_AW-1:0] : index_q[LIST_AW-1:0];
+  assign list_wdata = '{
+          way: upd_clean_record_way,
+          tuple: upd_clean_record_tuple,
+          addr: upd_clean_record_addr
+      };
+
+  brl_ram_1rw #(
+      .DEPTH(LIST_DEPTH),
+      .WIDTH($bits(bucket_ref_t))
+  ) u_list (
+      .clk  (clk),
+      .en   (list_enable),
+      .we   (list_write),
+      .addr (list_addr),
+      .wdata(list_wdata),
+      .rdata(list_rdata)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      touched_q    <= '0;
+      overflow_q   <= 1'b0;
+      list_count_q <= '0;
+    end else if (clean_upd_finish) begin
+      touched_q    <= '0;
+      overflow_q   <= 1'b0;
+      list_count_q <= '0;
+    end else if (upd_clean_record_valid) begin
+      touched_q[upd_clean_record_tuple] <= 1'b1;
+      if (list_full) begin
+        overflow_q <= 1'b1;
+      end else begin
+        list_count_q <= list_count_q + 1'b1;
+      end
+    end
+  end
+
+  // Sweep order: both ways of a bucket, then the next bucket, then the next
+  // touched tuple
+  assign first_tuple = next_touched(touched_q, -1);
+  assign following_tuple = next_touched(touched_q, int'(sweep_q[SWEEP_W-1-:TUPLE_IDX_W]));
+  assign sweep_ref = '{
+          way: sweep_q[0],
+          tuple: sweep_q[SWEEP_W-1-:TUPLE_IDX_W],
+          addr: sweep_q[ACL_AW:1]
+      };
+  assign sweep_last = sweep_q[ACL_AW:0] == '1;
+
+  // Inactive live bits follow the active ones
+  always_comb begin
+    bucket  = upd_clean_bucket[current_q.way];
+    changed = 1'b0;
+    freed   = '0;
+    for (int entry = 0; entry < ACL_ENTRIES; entry++) begin
+      if (bucket[entry].live[!version_q] != bucket[entry].live[version_q]) begin
+        changed = 1'b1;
+      end
+      if (bucket[entry].live[!version_q] && !bucket[entry].live[version_q]) begin
+        freed = freed + 1'b1;
+      end
+    end
+  end
+
+  // Bank requests
+  always_comb begin
+    clean_upd_issue       = 1'b0;
+    clean_upd_issue_write = 1'b0;
+    clean_upd_issue_way   = current_q.way;
+    clean_upd_issue_tuple = current_q.tuple;
+    clean_upd_issue_addr  = current_q.addr;
+    unique case (state_q)
+      CLEAN_NEXT: begin
+        clean_upd_issue       = overflow_q && !sweep_end_q;
+        clean_upd_issue_way   = sweep_ref.way;
+        clean_upd_issue_tuple = sweep_ref.tuple;
+        clean_upd_issue_addr  = sweep_ref.addr;
+      end
+      CLEAN_FETCH: begin
+        clean_upd_issue       = 1'b1;
+        clean_upd_issue_way   = list_rdata.way;
+        clean_upd_issue_tuple = list_rdata.tuple;
+        clean_upd_issue_addr  = list_rdata.addr;
+      end
+      CLEAN_READ: begin
+        clean_upd_issue       = upd_clean_land[current_q.way] && changed;
+        clean_upd_issue_write = 1'b1;
+      end
+      default: ;
+    endcase
+  end
+
+  assign clean_upd_free_valid = state_q == CLEAN_WRITE && upd_clean_grant[current_q.way]
+                              && freed_q != '0;
+  assign clean_upd_free_tuple = current_q.tuple;
+  assign clean_upd_free_count = freed_q;
 
   // Sequence
   always_ff @(posedge clk or negedge rst_n) begin
@@ -98,6 +212,11 @@ module brl_acl_clean
       state_q       <= CLEAN_IDLE;
       drain_count_q <= '0;
       version_q     <= 1'b0;
+      index_q       <= '0;
+      sweep_q       <= '0;
+      sweep_end_q   <= 1'b1;
+      current_q     <= '0;
+      freed_q       <= '0;
     end else begin
       unique case (state_q)
         CLEAN_IDLE: begin
@@ -114,191 +233,44 @@ module brl_acl_clean
           end
         end
         CLEAN_STASH: begin
-          state_q <= CLEAN_WALK;
+          state_q     <= CLEAN_NEXT;
+          index_q     <= '0;
+          sweep_q     <= {first_tuple[TUPLE_IDX_W-1:0], (ACL_AW + 1)'(0)};
+          sweep_end_q <= !first_tuple[TUPLE_IDX_W];
         end
-        CLEAN_WALK: begin
-          if (walks_done) begin
+        CLEAN_NEXT: begin
+          if (clean_upd_finish) begin
             state_q <= CLEAN_IDLE;
+          end else if (overflow_q) begin
+            state_q   <= CLEAN_READ;
+            current_q <= sweep_ref;
+            sweep_q   <= sweep_q + 1'b1;
+            if (sweep_last) begin
+              sweep_q     <= {following_tuple[TUPLE_IDX_W-1:0], (ACL_AW + 1)'(0)};
+              sweep_end_q <= !following_tuple[TUPLE_IDX_W];
+            end
+          end else begin
+            state_q <= CLEAN_FETCH;
+            index_q <= index_q + 1'b1;
+          end
+        end
+        CLEAN_FETCH: begin
+          state_q   <= CLEAN_READ;
+          current_q <= list_rdata;
+        end
+        CLEAN_READ: begin
+          if (upd_clean_land[current_q.way]) begin
+            state_q <= changed ? CLEAN_WRITE : CLEAN_NEXT;
+            freed_q <= freed;
+          end
+        end
+        CLEAN_WRITE: begin
+          if (upd_clean_grant[current_q.way]) begin
+            state_q <= CLEAN_NEXT;
           end
         end
         default: state_q <= CLEAN_IDLE;
       endcase
-    end
-  end
-
-  // Written buckets
-  always_comb begin
-    for (int way = 0; way < 2; way++) begin
-      record_seen[way] = 1'b0;
-      for (int index = 0; index < LIST_DEPTH; index++) begin
-        if (LIST_COUNT_W'(index) < list_count_q[way]
-            && list_q[way][index].tuple == upd_clean_record_tuple[way]
-            && list_q[way][index].addr == upd_clean_record_addr[way]) begin
-          record_seen[way] = 1'b1;
-        end
-      end
-      record_new[way] = upd_clean_record_valid[way] && !record_seen[way];
-      list_full[way]  = list_count_q[way] == LIST_COUNT_W'(LIST_DEPTH);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      touched_q    <= '0;
-      overflow_q   <= 1'b0;
-      list_count_q <= '0;
-    end else if (clean_upd_finish) begin
-      touched_q    <= '0;
-      overflow_q   <= 1'b0;
-      list_count_q <= '0;
-    end else begin
-      for (int way = 0; way < 2; way++) begin
-        if (upd_clean_record_valid[way]) begin
-          touched_q[upd_clean_record_tuple[way]] <= 1'b1;
-        end
-        if (record_new[way] && list_full[way]) begin
-          overflow_q <= 1'b1;
-        end
-        if (record_new[way] && !list_full[way]) begin
-          list_count_q[way] <= list_count_q[way] + 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int way = 0; way < 2; way++) begin
-      if (record_new[way] && !list_full[way]) begin
-        list_q[way][LIST_IDX_W'(list_count_q[way])] <= '{
-            tuple: upd_clean_record_tuple[way],
-            addr: upd_clean_record_addr[way]
-        };
-      end
-    end
-  end
-
-  // Walkers, one per way
-  for (genvar way = 0; way < 2; way++) begin : g_walk
-    logic        [LIST_COUNT_W-1:0] index_q;
-    logic        [ TUPLE_IDX_W-1:0] sweep_tuple_q;
-    logic        [      ACL_AW-1:0] sweep_addr_q;
-    logic                           sweep_end_q;
-    logic        [ TUPLE_IDX_W-1:0] cur_tuple_q;
-    logic        [      ACL_AW-1:0] cur_addr_q;
-    logic        [     FREED_W-1:0] freed_q;
-    logic        [   TUPLE_IDX_W:0] first_tuple;
-    logic        [   TUPLE_IDX_W:0] following_tuple;
-    bucket_ref_t                    target;
-    logic                           target_valid;
-    acl_bucket_t                    cleaned;
-    logic                           changed;
-    logic        [     FREED_W-1:0] freed;
-
-    assign first_tuple     = next_touched(touched_q, -1);
-    assign following_tuple = next_touched(touched_q, int'(sweep_tuple_q));
-
-    // Next bucket to visit
-    always_comb begin
-      if (overflow_q) begin
-        target_valid = !sweep_end_q;
-        target       = '{tuple: sweep_tuple_q, addr: sweep_addr_q};
-      end else begin
-        target_valid = index_q != list_count_q[way];
-        target       = list_q[way][LIST_IDX_W'(index_q)];
-      end
-    end
-
-    // Live bits of the new inactive version follow the active one
-    always_comb begin
-      cleaned = upd_clean_bucket[way];
-      changed = 1'b0;
-      freed   = '0;
-      for (int entry = 0; entry < ACL_ENTRIES; entry++) begin
-        if (cleaned[entry].live[~version_q] != cleaned[entry].live[version_q]) begin
-          changed = 1'b1;
-        end
-        if (cleaned[entry].live[~version_q] && !cleaned[entry].live[version_q]) begin
-          freed = freed + 1'b1;
-        end
-        cleaned[entry].live[~version_q] = cleaned[entry].live[version_q];
-      end
-    end
-
-    always_comb begin
-      clean_upd_issue[way]       = 1'b0;
-      clean_upd_issue_tuple[way] = target.tuple;
-      clean_upd_issue_acc[way]   = '{we: 1'b0, addr: target.addr, wdata: '0};
-      unique case (walk_state_q[way])
-        WALK_NEXT: begin
-          clean_upd_issue[way] = target_valid;
-        end
-        WALK_READ: begin
-          clean_upd_issue[way]       = upd_clean_land[way] && changed;
-          clean_upd_issue_tuple[way] = cur_tuple_q;
-          clean_upd_issue_acc[way]   = '{we: 1'b1, addr: cur_addr_q, wdata: cleaned};
-        end
-        default: ;
-      endcase
-    end
-
-    assign clean_upd_free_valid[way] = walk_state_q[way] == WALK_WRITE && upd_clean_grant[way]
-                                     && freed_q != '0;
-    assign clean_upd_free_tuple[way] = cur_tuple_q;
-    assign clean_upd_free_count[way] = freed_q;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        walk_state_q[way] <= WALK_IDLE;
-        index_q           <= '0;
-        sweep_tuple_q     <= '0;
-        sweep_addr_q      <= '0;
-        sweep_end_q       <= 1'b1;
-        cur_tuple_q       <= '0;
-        cur_addr_q        <= '0;
-        freed_q           <= '0;
-      end else begin
-        unique case (walk_state_q[way])
-          WALK_IDLE: begin
-            if (state_q == CLEAN_STASH) begin
-              walk_state_q[way] <= WALK_NEXT;
-              index_q           <= '0;
-              sweep_tuple_q     <= first_tuple[TUPLE_IDX_W-1:0];
-              sweep_addr_q      <= '0;
-              sweep_end_q       <= !first_tuple[TUPLE_IDX_W];
-            end
-          end
-          WALK_NEXT: begin
-            if (!target_valid) begin
-              walk_state_q[way] <= WALK_IDLE;
-            end else begin
-              walk_state_q[way] <= WALK_READ;
-              cur_tuple_q       <= target.tuple;
-              cur_addr_q        <= target.addr;
-              if (!overflow_q) begin
-                index_q <= index_q + 1'b1;
-              end else begin
-                sweep_addr_q <= sweep_addr_q + 1'b1;
-                if (sweep_addr_q == ACL_AW'(ACL_BUCKETS - 1)) begin
-                  sweep_tuple_q <= following_tuple[TUPLE_IDX_W-1:0];
-                  sweep_end_q   <= !following_tuple[TUPLE_IDX_W];
-                end
-              end
-            end
-          end
-          WALK_READ: begin
-            if (upd_clean_land[way]) begin
-              walk_state_q[way] <= changed ? WALK_WRITE : WALK_NEXT;
-              freed_q           <= freed;
-            end
-          end
-          WALK_WRITE: begin
-            if (upd_clean_grant[way]) begin
-              walk_state_q[way] <= WALK_NEXT;
-            end
-          end
-          default: walk_state_q[way] <= WALK_IDLE;
-        endcase
-      end
     end
   end
 

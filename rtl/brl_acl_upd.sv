@@ -1,8 +1,9 @@
-// ACL update engine. We run one stage command at a time: mask the key, read
-// both home buckets in parallel, then write the rule into a free slot, or
-// search a cuckoo path of up to MOVE_BOUND moves and execute it from the free
-// end back, or fall back to the tuple's stash. A commit flips the active
-// version in one clock and leaves the inactive live bits to brl_acl_clean.
+// ACL update engine. We run one stage command at a time: read both home
+// buckets, then write the rule into a free slot, or search a cuckoo path of up
+// to MOVE_BOUND moves and execute it from the free end back, or put the rule in
+// the tuple's stash. The path keeps only addresses and slots, so every step of
+// the execution re-reads its two buckets. A commit flips the active version in
+// one clock and leaves the inactive live bits to brl_acl_clean.
 module brl_acl_upd
   import brl_pkg::*;
 (
@@ -39,149 +40,140 @@ module brl_acl_upd
   localparam int ENTRY_COUNT_W = $clog2(2 * ACL_BUCKETS * ACL_ENTRIES + STASH_ENTRIES + 1);
   localparam int FREED_W = $clog2(ACL_ENTRIES + 1);
   localparam int STASH_FREED_W = $clog2(STASH_ENTRIES + 1);
-  localparam int LIST_DEPTH = 16;
+  localparam int LIST_DEPTH = 2048;
 
   typedef enum logic [3:0] {
     ST_INIT,
     ST_IDLE,
     ST_DECODE,
-    ST_HASH,
-    ST_ISSUE,
     ST_READ,
-    ST_MATCH,
     ST_PLACE,
     ST_WRITE,
     ST_CHOOSE,
-    ST_STEP,
-    ST_EXEC,
-    ST_EXEC_WAIT
+    ST_SEARCH,
+    ST_EXEC_READ,
+    ST_EXEC_WRITE
   } state_e;
-
-  typedef struct packed {
-    acl_key_t            key;
-    logic [PRIO_W-1:0]   prio;
-    logic [RULE_W-1:0]   rule;
-    logic [ACTION_W-1:0] action;
-  } stash_body_t;
 
   if (ACL_ENTRIES != 2) begin : g_bad_entries
     $error("brl_acl_upd picks slots in buckets of two entries");
   end
 
   // Control
-  state_e                                                         state_q;
-  logic                                                           done_valid_q;
-  status_e                                                        done_status_q;
-  logic                                                           version_q;
-  logic                                                           init_first_q;
-  logic                                                           init_done_q;
-  logic        [       ACL_AW-1:0]                                init_addr_q;
-  logic        [             15:0]                                lfsr_q;
-  logic        [              1:0]                                landed_q;
-  logic                                                           write_delete_q;
-  logic                                                           write_frees_q;
-  logic                                                           write_way_q;
+  state_e                                             state_q;
+  logic                                               done_valid_q;
+  status_e                                            done_status_q;
+  logic                                               version_q;
+  logic                                               init_first_q;
+  logic                                               init_done_q;
+  logic        [       ACL_AW-1:0]                    init_addr_q;
+  logic        [             15:0]                    lfsr_q;
+  logic        [              1:0]                    landed_q;
+  logic        [              1:0]                    wanted_q;
+  logic                                               write_way_q;
+  logic                                               write_slot_q;
+  logic                                               write_frees_q;
+  logic                                               source_new_q;
+  logic                                               source_slot_q;
 
-  // Tables in flops
-  acl_mask_t   [   NUM_TUPLES-1:0]                                mask_q;
-  logic        [   NUM_TUPLES-1:0][STASH_ENTRIES-1:0][       1:0] stash_live_q;
-  stash_body_t [   NUM_TUPLES-1:0][STASH_ENTRIES-1:0]             stash_body_q;
-  acl_stash_t  [   NUM_TUPLES-1:0]                                stash;
-  logic        [   NUM_TUPLES-1:0][ENTRY_COUNT_W-1:0]             entry_count_q;
-  logic        [              1:0][      COUNT_W-1:0]             version_count_q;
+  // Tuple masks and counts
+  acl_mask_t   [   NUM_TUPLES-1:0]                    mask_q;
+  logic        [   NUM_TUPLES-1:0][ENTRY_COUNT_W-1:0] entry_count_q;
+  logic        [              1:0][      COUNT_W-1:0] version_count_q;
 
-  // Command under way
-  acl_cmd_t                                                       cmd_q;
-  logic        [  TUPLE_IDX_W-1:0]                                tuple;
-  acl_key_t                                                       key_q;
-  acl_entry_t                                                     new_entry;
-  logic        [              1:0]                                inactive_live;
-  acl_stash_t                                                     stash_row_q;
-  logic                                                           tuple_empty_q;
-  logic                                                           mask_equal_q;
-  logic        [              1:0][       ACL_AW-1:0]             home_addr_q;
-  logic        [STASH_ENTRIES-1:0]                                stash_match_q;
-  logic        [STASH_ENTRIES-1:0]                                stash_free_q;
-  logic        [              1:0][  ACL_ENTRIES-1:0]             entry_match_q;
-  logic        [              1:0][  ACL_ENTRIES-1:0]             entry_free_q;
+  // Command under way, key already masked
+  acl_cmd_t                                           cmd_q;
+  logic        [  TUPLE_IDX_W-1:0]                    tuple;
+  acl_entry_t                                         new_entry;
+  logic        [              1:0]                    inactive_live;
+  logic                                               tuple_empty;
+  logic                                               mask_equal;
+  logic        [STASH_ENTRIES-1:0]                    stash_match;
+  logic        [STASH_ENTRIES-1:0]                    stash_free;
+  logic        [STASH_ENTRIES-1:0]                    stash_active;
+  logic        [STASH_ENTRIES-1:0]                    stash_match_q;
+  logic        [STASH_ENTRIES-1:0]                    stash_free_q;
 
   // Cuckoo path
-  logic        [       NODE_W-1:0]                                path_len_q;
-  logic                                                           path_way0_q;
-  logic        [       ACL_AW-1:0]                                other_addr_q;
-  logic        [   PATH_NODES-1:0][       ACL_AW-1:0]             path_addr_q;
-  logic        [   PATH_NODES-1:0]                                path_slot_q;
-  acl_bucket_t [   PATH_NODES-1:0]                                path_bucket_q;
-  logic        [       NODE_W-1:0]                                exec_index_q;
+  logic        [       NODE_W-1:0]                    path_len_q;
+  logic                                               start_way_q;
+  logic                                               node_way_q;
+  logic                                               victim_slot_q;
+  logic                                               retry_q;
+  logic        [       ACL_AW-1:0]                    other_addr_q;
+  logic        [   PATH_NODES-1:0][       ACL_AW-1:0] path_addr_q;
+  logic        [   PATH_NODES-1:0]                    path_slot_q;
+  logic        [       NODE_W-1:0]                    exec_index_q;
 
   // Way ports
-  logic        [   NUM_TUPLES-1:0][              1:0]             port_valid_q;
-  acl_acc_t    [              1:0]                                port_acc_q;
-  logic        [              1:0][  TUPLE_IDX_W-1:0]             port_tuple_q;
-  logic        [              1:0]                                port_return_q;
-  logic        [              1:0]                                port_land_q;
-  acl_bucket_t [              1:0]                                port_bucket_q;
-  logic        [              1:0][  ACL_ENTRIES-1:0][ACL_AW-1:0] port_alt_q;
-  logic        [              1:0]                                port_grant;
-  logic        [              1:0]                                port_issue;
-  logic        [              1:0][  TUPLE_IDX_W-1:0]             port_issue_tuple;
-  acl_acc_t    [              1:0]                                port_issue_acc;
-  logic        [              1:0]                                cmd_issue;
-  acl_acc_t    [              1:0]                                cmd_issue_acc;
-  logic                                                           init_load;
-  logic                                                           init_all_granted;
-  logic        [       ACL_AW-1:0]                                init_next_addr;
+  logic        [   NUM_TUPLES-1:0][              1:0] port_valid_q;
+  logic        [              1:0]                    port_write_q;
+  logic        [              1:0][       ACL_AW-1:0] port_addr_q;
+  logic        [              1:0][  TUPLE_IDX_W-1:0] port_tuple_q;
+  logic        [              1:0]                    port_return_q;
+  logic        [              1:0]                    port_land_q;
+  acl_bucket_t [              1:0]                    port_bucket_q;
+  acl_bucket_t [              1:0]                    port_wdata;
+  logic        [              1:0]                    port_grant;
+  logic        [              1:0]                    port_issue;
+  logic        [              1:0]                    port_issue_write;
+  logic        [              1:0][       ACL_AW-1:0] port_issue_addr;
+  logic        [              1:0][  TUPLE_IDX_W-1:0] port_issue_tuple;
+  logic        [              1:0]                    cmd_issue;
+  logic        [              1:0]                    cmd_issue_write;
+  logic        [              1:0][       ACL_AW-1:0] cmd_issue_addr;
+  logic                                               init_load;
+  logic                                               init_all_granted;
+  logic        [       ACL_AW-1:0]                    init_next_addr;
+  logic        [              1:0]                    landed;
+
+  // Hash units, one per way
+  acl_key_t    [              1:0]                    hash_key;
+  logic        [              1:0][       ACL_AW-1:0] hash_addr;
 
   // Decisions
-  logic                                                           cmd_accept;
-  logic                                                           finish;
-  status_e                                                        finish_status;
-  logic                                                           entry_added;
-  logic                                                           entry_deleted;
-  logic                                                           entry_freed;
-  logic                                                           stash_write;
-  logic        [  STASH_IDX_W-1:0]                                stash_write_index;
-  acl_entry_t                                                     stash_write_entry;
-  logic        [   NUM_TUPLES-1:0][STASH_FREED_W-1:0]             stash_freed;
-  logic        [  STASH_IDX_W-1:0]                                stash_match_index;
-  logic        [  STASH_IDX_W-1:0]                                stash_free_index;
-  logic        [              1:0][       ACL_AW-1:0]             home_addr;
-  logic        [STASH_ENTRIES-1:0]                                stash_match;
-  logic        [STASH_ENTRIES-1:0]                                stash_free;
-  logic        [              1:0][  ACL_ENTRIES-1:0]             entry_match;
-  logic        [              1:0][  ACL_ENTRIES-1:0]             entry_free;
-  logic                                                           place_way;
-  logic                                                           place_slot;
-  logic                                                           delete_way;
-  logic                                                           delete_slot;
-  acl_bucket_t                                                    place_bucket;
-  acl_bucket_t                                                    delete_bucket;
-  logic        [              1:0]                                start_ok;
-  logic                                                           start_way;
-  logic                                                           node_way;
-  logic        [  ACL_ENTRIES-1:0]                                choose_ok;
-  logic                                                           choose_slot;
-  logic                                                           choose_fail;
-  logic                                                           step_free;
-  logic                                                           step_slot;
-  logic        [       NODE_W-1:0]                                exec_sel;
-  logic                                                           exec_way;
-  acl_bucket_t                                                    exec_bucket;
+  logic                                               cmd_accept;
+  logic                                               finish;
+  status_e                                            finish_status;
+  logic                                               entry_added;
+  logic                                               entry_deleted;
+  logic                                               entry_freed;
+  logic                                               stash_add;
+  logic                                               stash_delete;
+  logic        [  STASH_IDX_W-1:0]                    stash_index;
+  logic        [              1:0][  ACL_ENTRIES-1:0] entry_match;
+  logic        [              1:0][  ACL_ENTRIES-1:0] entry_free;
+  logic                                               place_way;
+  logic                                               place_slot;
+  logic                                               delete_way;
+  logic                                               delete_slot;
+  logic                                               start_way;
+  logic                                               next_way;
+  logic        [       ACL_AW-1:0]                    next_addr;
+  logic                                               next_visited;
+  logic                                               search_free;
+  logic                                               search_slot;
+  logic                                               exec_way;
+  logic        [       NODE_W-1:0]                    exec_prior;
+  logic                                               reads_landed;
+  logic                                               search_stash;
 
   // Cleanup
-  logic        [              1:0]                                record_valid;
-  logic        [              1:0][  TUPLE_IDX_W-1:0]             record_tuple;
-  logic        [              1:0][       ACL_AW-1:0]             record_addr;
-  logic        [              1:0]                                clean_issue;
-  logic        [              1:0][  TUPLE_IDX_W-1:0]             clean_issue_tuple;
-  acl_acc_t    [              1:0]                                clean_issue_acc;
-  logic                                                           clean_stash;
-  logic        [              1:0]                                clean_free_valid;
-  logic        [              1:0][  TUPLE_IDX_W-1:0]             clean_free_tuple;
-  logic        [              1:0][      FREED_W-1:0]             clean_free_count;
-  logic                                                           clean_finish;
-  logic                                                           clean_busy;
-  logic                                                           clean_start;
+  logic                                               record_valid;
+  logic                                               record_way;
+  logic                                               clean_issue;
+  logic                                               clean_issue_write;
+  logic                                               clean_issue_way;
+  logic        [  TUPLE_IDX_W-1:0]                    clean_issue_tuple;
+  logic        [       ACL_AW-1:0]                    clean_issue_addr;
+  logic                                               clean_stash;
+  logic                                               clean_free_valid;
+  logic        [  TUPLE_IDX_W-1:0]                    clean_free_tuple;
+  logic        [      FREED_W-1:0]                    clean_free_count;
+  logic                                               clean_finish;
+  logic                                               clean_busy;
+  logic                                               clean_start;
+  logic        [   NUM_TUPLES-1:0][STASH_FREED_W-1:0] stash_freed;
 
   function automatic logic [STASH_IDX_W-1:0] first_set(input logic [STASH_ENTRIES-1:0] bits);
     logic [STASH_IDX_W-1:0] index;
@@ -194,8 +186,8 @@ module brl_acl_upd
     return index;
   endfunction
 
-  function automatic logic bucket_has_free(input acl_bucket_t bucket);
-    return bucket[0].live == 2'b00 || bucket[1].live == 2'b00;
+  function automatic logic [ACL_ENTRIES-1:0] free_slots(input acl_bucket_t bucket);
+    return {bucket[1].live == 2'b00, bucket[0].live == 2'b00};
   endfunction
 
   // Outputs
@@ -204,7 +196,6 @@ module brl_acl_upd
   assign aclupd_cmd_done_status = done_status_q;
   assign aclupd_arb_valid = port_valid_q;
   assign aclupd_probe_mask = mask_q;
-  assign aclupd_probe_stash = stash;
   assign aclupd_version = version_q;
   assign aclupd_init_done = init_done_q;
   assign aclupd_busy = (state_q != ST_IDLE && state_q != ST_INIT) || done_valid_q || clean_busy;
@@ -212,24 +203,32 @@ module brl_acl_upd
   assign aclupd_cmd_stats = '{entries_v0: version_count_q[0], entries_v1: version_count_q[1]};
 
   for (genvar tuple_index = 0; tuple_index < NUM_TUPLES; tuple_index++) begin : g_acc
-    assign aclupd_arb_acc[tuple_index] = port_acc_q;
+    for (genvar way = 0; way < 2; way++) begin : g_way
+      assign aclupd_arb_acc[tuple_index][way] = '{
+              we: port_write_q[way],
+              addr: port_addr_q[way],
+              wdata: port_wdata[way]
+          };
+    end
   end
 
   assign cmd_accept = cmd_aclupd_valid && aclupd_cmd_ready;
   assign tuple = cmd_q.tuple[TUPLE_IDX_W-1:0];
   assign inactive_live = version_q ? 2'b01 : 2'b10;
+  assign tuple_empty = entry_count_q[tuple] == '0;
+  assign mask_equal = mask_q[tuple] == cmd_q.mask;
 
   always_comb begin
     new_entry.live   = inactive_live;
-    new_entry.key    = key_q;
+    new_entry.key    = cmd_q.key;
     new_entry.prio   = cmd_q.prio;
     new_entry.rule   = cmd_q.rule;
     new_entry.action = cmd_q.action;
   end
 
   // Way ports
-  // Requests are registers, and each port serves one tuple at a time. During
-  // initialization every bank of both ways writes the same address.
+  // Each port serves one tuple at a time. During initialization every bank
+  // of both ways writes the same address.
   always_comb begin
     for (int way = 0; way < 2; way++) begin
       port_grant[way] = 1'b0;
@@ -256,15 +255,20 @@ module brl_acl_upd
 
   always_comb begin
     for (int way = 0; way < 2; way++) begin
-      port_issue[way]       = cmd_issue[way] | clean_issue[way];
-      port_issue_tuple[way] = clean_busy ? clean_issue_tuple[way] : tuple;
-      port_issue_acc[way]   = clean_busy ? clean_issue_acc[way] : cmd_issue_acc[way];
+      logic clean_here;
+      clean_here            = clean_issue && clean_issue_way == 1'(way);
+      port_issue[way]       = cmd_issue[way] || clean_here;
+      port_issue_write[way] = clean_busy ? clean_issue_write : cmd_issue_write[way];
+      port_issue_addr[way]  = clean_busy ? clean_issue_addr : cmd_issue_addr[way];
+      port_issue_tuple[way] = clean_busy ? clean_issue_tuple : tuple;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       port_valid_q  <= '0;
+      port_write_q  <= '0;
+      port_addr_q   <= '0;
       port_tuple_q  <= '0;
       port_return_q <= '0;
       port_land_q   <= '0;
@@ -279,53 +283,73 @@ module brl_acl_upd
             port_valid_q[tuple_index][way] <= 1'b0;
           end
         end
-        if (port_issue[way]) begin
+        if (init_load) begin
+          port_write_q[way] <= 1'b1;
+          port_addr_q[way]  <= init_next_addr;
+        end else if (port_issue[way]) begin
+          port_write_q[way] <= port_issue_write[way];
+          port_addr_q[way]  <= port_issue_addr[way];
           port_tuple_q[way] <= port_issue_tuple[way];
         end
-        port_return_q[way] <= port_grant[way] && !port_acc_q[way].we;
+        port_return_q[way] <= port_grant[way] && !port_write_q[way];
         port_land_q[way]   <= port_return_q[way];
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int way = 0; way < 2; way++) begin
-      if (init_load) begin
-        port_acc_q[way] <= '{we: 1'b1, addr: init_next_addr, wdata: '0};
-      end else if (port_issue[way]) begin
-        port_acc_q[way] <= port_issue_acc[way];
-      end
-      if (port_return_q[way]) begin
-        port_bucket_q[way] <= probe_aclupd_rdata[port_tuple_q[way]][way];
-      end
-      if (port_land_q[way]) begin
-        for (int entry = 0; entry < ACL_ENTRIES; entry++) begin
-          port_alt_q[way][entry] <= acl_hash(port_bucket_q[way][entry].key, 1'(way == 0));
+  // Read data
+  // One tuple mux per way feeds every consumer. The register is reset, so the
+  // initialization writes, which take their data from it, write zeros.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_bucket_q <= '0;
+    end else begin
+      for (int way = 0; way < 2; way++) begin
+        if (port_return_q[way]) begin
+          port_bucket_q[way] <= probe_aclupd_rdata[port_tuple_q[way]][way];
         end
       end
     end
   end
 
-  // Home buckets and stash compare
+  // Write data
+  // A write is formed from the bucket read back just before it, and both
+  // stay unchanged until the grant.
   always_comb begin
     for (int way = 0; way < 2; way++) begin
-      home_addr[way] = acl_hash(key_q, 1'(way));
-    end
-    for (int entry = 0; entry < STASH_ENTRIES; entry++) begin
-      stash_match[entry] = (stash_row_q[entry].live & inactive_live) != 2'b00
-                         && stash_row_q[entry].key == key_q;
-      stash_free[entry] = stash_row_q[entry].live == 2'b00;
+      acl_entry_t source;
+      source = source_new_q ? new_entry : port_bucket_q[1-way][source_slot_q];
+      port_wdata[way] = port_bucket_q[way];
+      if (clean_busy) begin
+        for (int entry = 0; entry < ACL_ENTRIES; entry++) begin
+          port_wdata[way][entry].live[!version_q] = port_bucket_q[way][entry].live[version_q];
+        end
+      end else if (state_q == ST_WRITE && cmd_q.op == ACL_OP_DEL) begin
+        port_wdata[way][write_slot_q].live = port_bucket_q[way][write_slot_q].live & ~inactive_live;
+      end else if (state_q == ST_WRITE || state_q == ST_EXEC_WRITE) begin
+        port_wdata[way][write_slot_q] = source;
+      end
     end
   end
 
-  // Bucket compare
+  // Hash units
+  // Each way's unit gives the home bucket of the command key in decode, and
+  // afterwards the alternate bucket of the victim held in the other way.
+  always_comb begin
+    for (int way = 0; way < 2; way++) begin
+      hash_key[way]  = state_q == ST_DECODE ? cmd_q.key : port_bucket_q[1-way][victim_slot_q].key;
+      hash_addr[way] = acl_hash(hash_key[way], 1'(way));
+    end
+  end
+
+  // Home bucket compare
   always_comb begin
     for (int way = 0; way < 2; way++) begin
       for (int entry = 0; entry < ACL_ENTRIES; entry++) begin
         entry_match[way][entry] = (port_bucket_q[way][entry].live & inactive_live) != 2'b00
-                                && port_bucket_q[way][entry].key == key_q;
-        entry_free[way][entry] = port_bucket_q[way][entry].live == 2'b00;
+                                && port_bucket_q[way][entry].key == cmd_q.key;
       end
+      entry_free[way] = free_slots(port_bucket_q[way]);
     end
   end
 
@@ -333,178 +357,141 @@ module brl_acl_upd
   // A new rule goes to the bucket with more free slots, which keeps the load
   // of the two ways even.
   always_comb begin
-    place_way = (entry_free_q[1] == 2'b11) || (entry_free_q[0] == 2'b00);
-    place_slot = !entry_free_q[place_way][0];
-    place_bucket = port_bucket_q[place_way];
-    place_bucket[place_slot] = new_entry;
-
-    delete_way = entry_match_q[1] != 2'b00;
-    delete_slot = !entry_match_q[delete_way][0];
-    delete_bucket = port_bucket_q[delete_way];
-    delete_bucket[delete_slot].live = delete_bucket[delete_slot].live & ~inactive_live;
-
-    stash_match_index = first_set(stash_match_q);
-    stash_free_index = first_set(stash_free_q);
-
-    for (int way = 0; way < 2; way++) begin
-      start_ok[way] = 1'b0;
-      for (int entry = 0; entry < ACL_ENTRIES; entry++) begin
-        if (port_alt_q[way][entry] != home_addr_q[1-way]) begin
-          start_ok[way] = 1'b1;
-        end
-      end
-    end
-    start_way = (start_ok == 2'b11) ? lfsr_q[0] : start_ok[1];
+    place_way   = (entry_free[1] == 2'b11) || (entry_free[0] == 2'b00);
+    place_slot  = !entry_free[place_way][0];
+    delete_way  = entry_match[1] != 2'b00;
+    delete_slot = !entry_match[delete_way][0];
+    start_way   = lfsr_q[0];
   end
 
-  // Path step choice
-  // The evicted entry's other bucket must not be on the path yet, nor be the
-  // other home bucket, which we already know is full.
+  // Path search
+  // The victim's alternate bucket must not be on the path yet, nor be the
+  // other home bucket, which we know is full. A refused victim gets one retry
+  // with the other slot of its bucket.
   always_comb begin
-    node_way = path_way0_q ^ path_len_q[0];
-    for (int entry = 0; entry < ACL_ENTRIES; entry++) begin
-      logic [ACL_AW-1:0] candidate;
-      candidate = port_alt_q[node_way][entry];
-      choose_ok[entry] = !(node_way == path_way0_q && candidate == other_addr_q);
-      for (int node = 0; node < PATH_NODES; node++) begin
-        if (NODE_W'(node) <= path_len_q && (path_way0_q ^ node[0]) != node_way
-            && path_addr_q[node] == candidate) begin
-          choose_ok[entry] = 1'b0;
-        end
+    next_way = !node_way_q;
+    next_addr = hash_addr[next_way];
+    next_visited = node_way_q == start_way_q && next_addr == other_addr_q;
+    for (int node = 0; node < PATH_NODES; node++) begin
+      if (NODE_W'(node) <= path_len_q && node[0] != path_len_q[0] && path_addr_q[node] == next_addr) begin
+        next_visited = 1'b1;
       end
     end
-    choose_slot = (choose_ok == 2'b11) ? lfsr_q[1] : choose_ok[1];
-    choose_fail = choose_ok == 2'b00 || path_len_q == NODE_W'(MOVE_BOUND);
-    step_free   = bucket_has_free(port_bucket_q[node_way]);
-    step_slot   = port_bucket_q[node_way][0].live != 2'b00;
+    search_stash = path_len_q == NODE_W'(MOVE_BOUND) || (next_visited && retry_q);
+    search_free  = free_slots(port_bucket_q[node_way_q]) != '0;
+    search_slot  = port_bucket_q[node_way_q][0].live != 2'b00;
   end
 
   // Path execution
-  // Node j takes the entry evicted from node j-1, and node 0 takes the new
-  // rule. In the clock a write is granted we already issue the next one.
-  always_comb begin
-    exec_sel = (state_q == ST_EXEC || exec_index_q == '0) ? exec_index_q : exec_index_q - 1'b1;
-    exec_way = path_way0_q ^ exec_sel[0];
-    exec_bucket = path_bucket_q[exec_sel];
-    if (exec_sel == '0) begin
-      exec_bucket[path_slot_q[0]] = new_entry;
-    end else begin
-      exec_bucket[path_slot_q[exec_sel]] = path_bucket_q[exec_sel-1][path_slot_q[exec_sel-1]];
-    end
-  end
+  // Node j takes the entry that leaves node j-1, and node 0 takes the new
+  // rule. Node j is written only after node j+1 is performed, so the old copy
+  // of a moved entry is never cleared before its new copy exists.
+  assign exec_way = start_way_q ^ exec_index_q[0];
+  assign exec_prior = exec_index_q - 1'b1;
+  assign landed = landed_q | port_land_q;
+  assign reads_landed = (landed & wanted_q) == wanted_q;
 
   // Command sequence
   always_comb begin
-    cmd_issue         = '0;
-    cmd_issue_acc     = '0;
-    finish            = 1'b0;
-    finish_status     = STATUS_OK;
-    entry_added       = 1'b0;
-    entry_deleted     = 1'b0;
-    entry_freed       = 1'b0;
-    stash_write       = 1'b0;
-    stash_write_index = stash_free_index;
-    stash_write_entry = new_entry;
-    clean_start       = 1'b0;
+    cmd_issue       = '0;
+    cmd_issue_write = '0;
+    cmd_issue_addr  = port_addr_q;
+    finish          = 1'b0;
+    finish_status   = STATUS_OK;
+    entry_added     = 1'b0;
+    entry_deleted   = 1'b0;
+    entry_freed     = 1'b0;
+    stash_add       = 1'b0;
+    stash_delete    = 1'b0;
+    stash_index     = first_set(stash_free_q);
+    clean_start     = 1'b0;
 
     unique case (state_q)
       ST_DECODE: begin
         if (cmd_q.op == ACL_OP_COMMIT) begin
           finish      = 1'b1;
           clean_start = 1'b1;
-        end
-      end
-      ST_HASH: begin
-        if (cmd_q.op != ACL_OP_ADD && cmd_q.op != ACL_OP_DEL) begin
+        end else if (cmd_q.op != ACL_OP_ADD && cmd_q.op != ACL_OP_DEL) begin
           finish        = 1'b1;
           finish_status = STATUS_INVALID;
-        end else if (cmd_q.op == ACL_OP_DEL && tuple_empty_q) begin
+        end else if (cmd_q.op == ACL_OP_DEL && tuple_empty) begin
           finish        = 1'b1;
           finish_status = STATUS_NOT_FOUND;
-        end else if (!tuple_empty_q && !mask_equal_q) begin
+        end else if (!tuple_empty && !mask_equal) begin
           finish        = 1'b1;
           finish_status = STATUS_INVALID;
-        end
-      end
-      ST_ISSUE: begin
-        for (int way = 0; way < 2; way++) begin
-          cmd_issue[way]     = 1'b1;
-          cmd_issue_acc[way] = '{we: 1'b0, addr: home_addr_q[way], wdata: '0};
+        end else begin
+          cmd_issue      = 2'b11;
+          cmd_issue_addr = hash_addr;
         end
       end
       ST_PLACE: begin
         if (cmd_q.op == ACL_OP_DEL) begin
-          if (entry_match_q != '0) begin
-            cmd_issue[delete_way] = 1'b1;
-            cmd_issue_acc[delete_way] = '{
-                we: 1'b1,
-                addr: home_addr_q[delete_way],
-                wdata: delete_bucket
-            };
+          if (entry_match != '0) begin
+            cmd_issue[delete_way]       = 1'b1;
+            cmd_issue_write[delete_way] = 1'b1;
           end else if (stash_match_q != '0) begin
-            finish                 = 1'b1;
-            entry_deleted          = 1'b1;
-            stash_write            = 1'b1;
-            stash_write_index      = stash_match_index;
-            stash_write_entry      = stash_row_q[stash_match_index];
-            stash_write_entry.live = stash_write_entry.live & ~inactive_live;
-            entry_freed            = stash_write_entry.live == 2'b00;
+            finish        = 1'b1;
+            entry_deleted = 1'b1;
+            stash_delete  = 1'b1;
+            stash_index   = first_set(stash_match_q);
+            entry_freed   = !stash_active[stash_index];
           end else begin
             finish        = 1'b1;
             finish_status = STATUS_NOT_FOUND;
           end
-        end else if (entry_match_q != '0 || stash_match_q != '0) begin
+        end else if (entry_match != '0 || stash_match_q != '0) begin
           finish        = 1'b1;
           finish_status = STATUS_DUPLICATE;
-        end else if (entry_free_q != '0) begin
-          cmd_issue[place_way] = 1'b1;
-          cmd_issue_acc[place_way] = '{
-              we: 1'b1,
-              addr: home_addr_q[place_way],
-              wdata: place_bucket
-          };
-        end else if (start_ok == 2'b00) begin
-          finish        = 1'b1;
-          finish_status = stash_free_q != '0 ? STATUS_OK : STATUS_TABLE_FULL;
-          entry_added   = stash_free_q != '0;
-          stash_write   = stash_free_q != '0;
+        end else if (entry_free != '0) begin
+          cmd_issue[place_way]       = 1'b1;
+          cmd_issue_write[place_way] = 1'b1;
         end
       end
       ST_WRITE: begin
         if (port_grant[write_way_q]) begin
           finish        = 1'b1;
-          entry_added   = !write_delete_q;
-          entry_deleted = write_delete_q;
-          entry_freed   = write_frees_q;
+          entry_added   = cmd_q.op == ACL_OP_ADD;
+          entry_deleted = cmd_q.op == ACL_OP_DEL;
+          entry_freed   = cmd_q.op == ACL_OP_DEL && write_frees_q;
         end
       end
       ST_CHOOSE: begin
-        if (choose_fail) begin
+        if (search_stash) begin
           finish        = 1'b1;
           finish_status = stash_free_q != '0 ? STATUS_OK : STATUS_TABLE_FULL;
           entry_added   = stash_free_q != '0;
-          stash_write   = stash_free_q != '0;
-        end else begin
-          cmd_issue[!node_way] = 1'b1;
-          cmd_issue_acc[!node_way] = '{
-              we: 1'b0,
-              addr: port_alt_q[node_way][choose_slot],
-              wdata: '0
-          };
+          stash_add     = stash_free_q != '0;
+        end else if (!next_visited) begin
+          cmd_issue[next_way]      = 1'b1;
+          cmd_issue_addr[next_way] = next_addr;
         end
       end
-      ST_EXEC: begin
-        cmd_issue[exec_way]     = 1'b1;
-        cmd_issue_acc[exec_way] = '{we: 1'b1, addr: path_addr_q[exec_sel], wdata: exec_bucket};
+      ST_SEARCH: begin
+        if (port_land_q[node_way_q] && search_free) begin
+          cmd_issue[node_way_q]       = 1'b1;
+          cmd_issue[!node_way_q]      = 1'b1;
+          cmd_issue_addr[!node_way_q] = path_addr_q[path_len_q-1'b1];
+        end
       end
-      ST_EXEC_WAIT: begin
-        if (port_grant[path_way0_q^exec_index_q[0]]) begin
+      ST_EXEC_READ: begin
+        if (reads_landed) begin
+          cmd_issue[exec_way]       = 1'b1;
+          cmd_issue_write[exec_way] = 1'b1;
+        end
+      end
+      ST_EXEC_WRITE: begin
+        if (port_grant[exec_way]) begin
           if (exec_index_q == '0) begin
             finish      = 1'b1;
             entry_added = 1'b1;
           end else begin
-            cmd_issue[exec_way]     = 1'b1;
-            cmd_issue_acc[exec_way] = '{we: 1'b1, addr: path_addr_q[exec_sel], wdata: exec_bucket};
+            cmd_issue[!exec_way]      = 1'b1;
+            cmd_issue_addr[!exec_way] = path_addr_q[exec_prior];
+            if (exec_prior != '0) begin
+              cmd_issue[exec_way]      = 1'b1;
+              cmd_issue_addr[exec_way] = path_addr_q[exec_prior-1'b1];
+            end
           end
         end
       end
@@ -514,20 +501,26 @@ module brl_acl_upd
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q        <= ST_INIT;
-      done_valid_q   <= 1'b0;
-      done_status_q  <= STATUS_OK;
-      version_q      <= 1'b0;
-      init_first_q   <= 1'b1;
-      init_done_q    <= 1'b0;
-      init_addr_q    <= '0;
-      landed_q       <= '0;
-      write_delete_q <= 1'b0;
-      write_frees_q  <= 1'b0;
-      write_way_q    <= 1'b0;
-      path_len_q     <= '0;
-      path_way0_q    <= 1'b0;
-      exec_index_q   <= '0;
+      state_q       <= ST_INIT;
+      done_valid_q  <= 1'b0;
+      done_status_q <= STATUS_OK;
+      version_q     <= 1'b0;
+      init_first_q  <= 1'b1;
+      init_done_q   <= 1'b0;
+      init_addr_q   <= '0;
+      landed_q      <= '0;
+      wanted_q      <= '0;
+      write_way_q   <= 1'b0;
+      write_slot_q  <= 1'b0;
+      write_frees_q <= 1'b0;
+      source_new_q  <= 1'b1;
+      source_slot_q <= 1'b0;
+      path_len_q    <= '0;
+      start_way_q   <= 1'b0;
+      node_way_q    <= 1'b0;
+      victim_slot_q <= 1'b0;
+      retry_q       <= 1'b0;
+      exec_index_q  <= '0;
     end else begin
       if (finish) begin
         done_valid_q  <= 1'b1;
@@ -539,6 +532,8 @@ module brl_acl_upd
       if (clean_start) begin
         version_q <= !version_q;
       end
+
+      landed_q <= landed;
 
       unique case (state_q)
         ST_INIT: begin
@@ -556,30 +551,25 @@ module brl_acl_upd
           end
         end
         ST_DECODE: begin
-          state_q <= finish ? ST_IDLE : ST_HASH;
-        end
-        ST_HASH: begin
-          state_q <= finish ? ST_IDLE : ST_ISSUE;
-        end
-        ST_ISSUE: begin
           landed_q <= '0;
-          state_q  <= ST_READ;
+          wanted_q <= 2'b11;
+          state_q  <= finish ? ST_IDLE : ST_READ;
         end
         ST_READ: begin
-          landed_q <= landed_q | port_land_q;
-          if ((landed_q | port_land_q) == 2'b11) begin
-            state_q <= ST_MATCH;
+          if (reads_landed) begin
+            state_q <= ST_PLACE;
           end
         end
-        ST_MATCH: begin
-          state_q <= ST_PLACE;
-        end
         ST_PLACE: begin
-          write_delete_q <= cmd_q.op == ACL_OP_DEL;
-          write_frees_q  <= cmd_q.op == ACL_OP_DEL && delete_bucket[delete_slot].live == 2'b00;
-          write_way_q    <= cmd_q.op == ACL_OP_DEL ? delete_way : place_way;
-          path_len_q     <= '0;
-          path_way0_q    <= start_way;
+          write_way_q   <= cmd_q.op == ACL_OP_DEL ? delete_way : place_way;
+          write_slot_q  <= cmd_q.op == ACL_OP_DEL ? delete_slot : place_slot;
+          write_frees_q <= !port_bucket_q[delete_way][delete_slot].live[version_q];
+          source_new_q  <= 1'b1;
+          path_len_q    <= '0;
+          start_way_q   <= start_way;
+          node_way_q    <= start_way;
+          victim_slot_q <= lfsr_q[1];
+          retry_q       <= 1'b0;
           if (finish) begin
             state_q <= ST_IDLE;
           end else if (cmd_issue != '0) begin
@@ -596,29 +586,48 @@ module brl_acl_upd
         ST_CHOOSE: begin
           if (finish) begin
             state_q <= ST_IDLE;
+          end else if (next_visited) begin
+            victim_slot_q <= !victim_slot_q;
+            retry_q       <= 1'b1;
           end else begin
             path_len_q <= path_len_q + 1'b1;
-            state_q    <= ST_STEP;
+            node_way_q <= next_way;
+            state_q    <= ST_SEARCH;
           end
         end
-        ST_STEP: begin
-          if (port_land_q[node_way]) begin
-            if (step_free) begin
+        ST_SEARCH: begin
+          if (port_land_q[node_way_q]) begin
+            victim_slot_q <= lfsr_q[1];
+            retry_q       <= 1'b0;
+            if (search_free) begin
               exec_index_q <= path_len_q;
-              state_q      <= ST_EXEC;
+              landed_q     <= '0;
+              wanted_q     <= 2'b11;
+              state_q      <= ST_EXEC_READ;
             end else begin
               state_q <= ST_CHOOSE;
             end
           end
         end
-        ST_EXEC: begin
-          state_q <= ST_EXEC_WAIT;
+        ST_EXEC_READ: begin
+          if (reads_landed) begin
+            write_way_q  <= exec_way;
+            write_slot_q <= path_slot_q[exec_index_q];
+            source_new_q <= exec_index_q == '0;
+            if (exec_index_q != '0) begin
+              source_slot_q <= path_slot_q[exec_prior];
+            end
+            state_q <= ST_EXEC_WRITE;
+          end
         end
-        ST_EXEC_WAIT: begin
+        ST_EXEC_WRITE: begin
           if (finish) begin
             state_q <= ST_IDLE;
-          end else if (cmd_issue != '0) begin
-            exec_index_q <= exec_index_q - 1'b1;
+          end else if (port_grant[exec_way]) begin
+            exec_index_q <= exec_prior;
+            landed_q     <= '0;
+            wanted_q     <= exec_prior == '0 ? 2'(1) << !exec_way : 2'b11;
+            state_q      <= ST_EXEC_READ;
           end
         end
         default: state_q <= ST_IDLE;
@@ -629,89 +638,39 @@ module brl_acl_upd
   // Command data
   always_ff @(posedge clk) begin
     if (cmd_accept) begin
-      cmd_q <= cmd_aclupd_cmd;
+      cmd_q     <= cmd_aclupd_cmd;
+      cmd_q.key <= acl_apply_mask(cmd_aclupd_cmd.key, cmd_aclupd_cmd.mask);
     end
     if (state_q == ST_DECODE) begin
-      key_q         <= acl_apply_mask(cmd_q.key, cmd_q.mask);
-      stash_row_q   <= stash[tuple];
-      tuple_empty_q <= entry_count_q[tuple] == '0;
-      mask_equal_q  <= mask_q[tuple] == cmd_q.mask;
-    end
-    if (state_q == ST_HASH) begin
-      home_addr_q   <= home_addr;
       stash_match_q <= stash_match;
       stash_free_q  <= stash_free;
-    end
-    if (state_q == ST_MATCH) begin
-      entry_match_q <= entry_match;
-      entry_free_q  <= entry_free;
     end
   end
 
   // Path nodes
   always_ff @(posedge clk) begin
     if (state_q == ST_PLACE) begin
-      path_addr_q[0]   <= home_addr_q[start_way];
-      path_bucket_q[0] <= port_bucket_q[start_way];
-      other_addr_q     <= home_addr_q[!start_way];
+      path_addr_q[0] <= port_addr_q[start_way];
+      other_addr_q   <= port_addr_q[!start_way];
     end
-    if (state_q == ST_CHOOSE && !choose_fail) begin
-      path_slot_q[path_len_q]      <= choose_slot;
-      path_addr_q[path_len_q+1'b1] <= port_alt_q[node_way][choose_slot];
+    if (state_q == ST_CHOOSE && !search_stash && !next_visited) begin
+      path_slot_q[path_len_q]      <= victim_slot_q;
+      path_addr_q[path_len_q+1'b1] <= next_addr;
     end
-    if (state_q == ST_STEP && port_land_q[node_way]) begin
-      path_bucket_q[path_len_q] <= port_bucket_q[node_way];
-      if (step_free) begin
-        path_slot_q[path_len_q] <= step_slot;
-      end
+    if (state_q == ST_SEARCH && port_land_q[node_way_q] && search_free) begin
+      path_slot_q[path_len_q] <= search_slot;
     end
   end
 
-  // Tuple masks, stash, counts
-  always_comb begin
-    for (int tuple_index = 0; tuple_index < NUM_TUPLES; tuple_index++) begin
-      for (int entry = 0; entry < STASH_ENTRIES; entry++) begin
-        stash[tuple_index][entry] = '{
-            live: stash_live_q[tuple_index][entry],
-            key: stash_body_q[tuple_index][entry].key,
-            prio: stash_body_q[tuple_index][entry].prio,
-            rule: stash_body_q[tuple_index][entry].rule,
-            action: stash_body_q[tuple_index][entry].action
-        };
-      end
-    end
-  end
-
-  always_comb begin
-    for (int tuple_index = 0; tuple_index < NUM_TUPLES; tuple_index++) begin
-      stash_freed[tuple_index] = '0;
-      for (int entry = 0; entry < STASH_ENTRIES; entry++) begin
-        if (stash_live_q[tuple_index][entry][!version_q] && !stash_live_q[tuple_index][entry][version_q]) begin
-          stash_freed[tuple_index] = stash_freed[tuple_index] + 1'b1;
-        end
-      end
-    end
-  end
-
+  // Tuple masks and counts
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mask_q          <= '0;
-      stash_live_q    <= '0;
       entry_count_q   <= '0;
       version_count_q <= '0;
     end else begin
-      if (state_q == ST_HASH && !finish && cmd_q.op == ACL_OP_ADD && tuple_empty_q) begin
+      if (state_q == ST_DECODE && !finish && cmd_q.op == ACL_OP_ADD && tuple_empty) begin
         mask_q[tuple] <= cmd_q.mask;
-      end
-
-      if (stash_write) begin
-        stash_live_q[tuple][stash_write_index] <= stash_write_entry.live;
-      end else if (clean_stash) begin
-        for (int tuple_index = 0; tuple_index < NUM_TUPLES; tuple_index++) begin
-          for (int entry = 0; entry < STASH_ENTRIES; entry++) begin
-            stash_live_q[tuple_index][entry][!version_q] <= stash_live_q[tuple_index][entry][version_q];
-          end
-        end
       end
 
       for (int tuple_index = 0; tuple_index < NUM_TUPLES; tuple_index++) begin
@@ -723,10 +682,8 @@ module brl_acl_upd
         if (clean_stash) begin
           count = count - ENTRY_COUNT_W'(stash_freed[tuple_index]);
         end
-        for (int way = 0; way < 2; way++) begin
-          if (clean_free_valid[way] && clean_free_tuple[way] == TUPLE_IDX_W'(tuple_index)) begin
-            count = count - ENTRY_COUNT_W'(clean_free_count[way]);
-          end
+        if (clean_free_valid && clean_free_tuple == TUPLE_IDX_W'(tuple_index)) begin
+          count = count - ENTRY_COUNT_W'(clean_free_count);
         end
         entry_count_q[tuple_index] <= count;
       end
@@ -741,17 +698,6 @@ module brl_acl_upd
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (stash_write) begin
-      stash_body_q[tuple][stash_write_index] <= '{
-          key: stash_write_entry.key,
-          prio: stash_write_entry.prio,
-          rule: stash_write_entry.rule,
-          action: stash_write_entry.action
-      };
-    end
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lfsr_q <= 16'hACE1;
@@ -760,14 +706,31 @@ module brl_acl_upd
     end
   end
 
+  // Stash
+  brl_acl_stash u_stash (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .upd_stash_version (version_q),
+      .upd_stash_tuple   (tuple),
+      .upd_stash_key     (cmd_q.key),
+      .stash_upd_match   (stash_match),
+      .stash_upd_free    (stash_free),
+      .stash_upd_active  (stash_active),
+      .upd_stash_add     (stash_add),
+      .upd_stash_delete  (stash_delete),
+      .upd_stash_index   (stash_index),
+      .upd_stash_prio    (cmd_q.prio),
+      .upd_stash_rule    (cmd_q.rule),
+      .upd_stash_action  (cmd_q.action),
+      .upd_stash_clean   (clean_stash),
+      .stash_upd_freed   (stash_freed),
+      .aclupd_probe_stash(aclupd_probe_stash)
+  );
+
   // Cleanup
-  always_comb begin
-    for (int way = 0; way < 2; way++) begin
-      record_valid[way] = port_grant[way] && port_acc_q[way].we && init_done_q && !clean_busy;
-      record_tuple[way] = port_tuple_q[way];
-      record_addr[way]  = port_acc_q[way].addr;
-    end
-  end
+  // Every stage write is recorded in the clock it is performed.
+  assign record_way = port_grant[1] && port_write_q[1];
+  assign record_valid = (port_grant[0] && port_write_q[0] || record_way) && init_done_q && !clean_busy;
 
   brl_acl_clean #(
       .LIST_DEPTH(LIST_DEPTH)
@@ -777,11 +740,14 @@ module brl_acl_upd
       .upd_clean_start       (clean_start),
       .upd_clean_version     (!version_q),
       .upd_clean_record_valid(record_valid),
-      .upd_clean_record_tuple(record_tuple),
-      .upd_clean_record_addr (record_addr),
+      .upd_clean_record_way  (record_way),
+      .upd_clean_record_tuple(port_tuple_q[record_way]),
+      .upd_clean_record_addr (port_addr_q[record_way]),
       .clean_upd_issue       (clean_issue),
+      .clean_upd_issue_write (clean_issue_write),
+      .clean_upd_issue_way   (clean_issue_way),
       .clean_upd_issue_tuple (clean_issue_tuple),
-      .clean_upd_issue_acc   (clean_issue_acc),
+      .clean_upd_issue_addr  (clean_issue_addr),
       .upd_clean_grant       (port_grant),
       .upd_clean_land        (port_land_q),
       .upd_clean_bucket      (port_bucket_q),

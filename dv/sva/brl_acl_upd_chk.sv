@@ -1,7 +1,9 @@
 // Assertions for brl_acl_upd, bound into every instance
 module brl_acl_upd_chk
   import brl_pkg::*;
-(
+#(
+    parameter int LIST_DEPTH = 2048
+) (
     input logic clk,
     input logic rst_n,
 
@@ -28,19 +30,30 @@ module brl_acl_upd_chk
     input logic aclupd_cleanup
 );
 
+  localparam int TALLY_W = 16;
+
   localparam int SINCE_W = 8;
   localparam int TUPLE_IDX_W = NUM_TUPLES > 1 ? $clog2(NUM_TUPLES) : 1;
 
   // Bank contents as written through the grants. The checker keeps its own
   // copy because the banks live in brl_acl_probe.
-  acl_bucket_t                                   shadow_q      [NUM_TUPLES][2][ACL_BUCKETS];
+  acl_bucket_t                                   shadow_q       [NUM_TUPLES][2][ACL_BUCKETS];
   logic        [NUM_TUPLES-1:0][1:0]             read_return_q;
   logic        [NUM_TUPLES-1:0][1:0][ACL_AW-1:0] read_addr_q;
   logic        [   SINCE_W-1:0]                  since_flip_q;
   logic                                          commit_open_q;
   logic                                          cmd_open_q;
   logic        [NUM_TUPLES-1:0][1:0]             command_write;
+  logic        [NUM_TUPLES-1:0][1:0]             command_read;
   logic                                          cmd_accept;
+  acl_op_e                                       open_op_q;
+  logic        [   TALLY_W-1:0]                  cmd_writes_q;
+  logic        [   TALLY_W-1:0]                  cmd_reads_q;
+  logic        [   TALLY_W-1:0]                  batch_writes_q;
+  logic        [   TALLY_W-1:0]                  clean_reads_q;
+  logic        [   TALLY_W-1:0]                  clean_writes_q;
+  logic                                          write_pending;
+  logic                                          displacing;
 
   default clocking @(posedge clk);
   endclocking
@@ -149,10 +162,16 @@ module brl_acl_upd_chk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_return_q <= '0;
-      since_flip_q  <= '1;
-      commit_open_q <= 1'b0;
-      cmd_open_q    <= 1'b0;
+      read_return_q  <= '0;
+      open_op_q      <= ACL_OP_ADD;
+      cmd_writes_q   <= '0;
+      cmd_reads_q    <= '0;
+      batch_writes_q <= '0;
+      clean_reads_q  <= '0;
+      clean_writes_q <= '0;
+      since_flip_q   <= '1;
+      commit_open_q  <= 1'b0;
+      cmd_open_q     <= 1'b0;
     end else begin
       for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
         for (int way = 0; way < 2; way++) begin
@@ -175,6 +194,35 @@ module brl_acl_upd_chk
       end else if (aclupd_cmd_done_valid && cmd_aclupd_done_ready) begin
         cmd_open_q <= 1'b0;
       end
+
+      if (cmd_accept) begin
+        open_op_q    <= cmd_aclupd_cmd.op;
+        cmd_writes_q <= '0;
+        cmd_reads_q  <= '0;
+      end else begin
+        cmd_writes_q <= cmd_writes_q + TALLY_W'($countones(command_write));
+        cmd_reads_q  <= cmd_reads_q + TALLY_W'($countones(command_read));
+      end
+
+      if ($fell(aclupd_cleanup)) begin
+        batch_writes_q <= '0;
+      end else begin
+        batch_writes_q <= batch_writes_q + TALLY_W'($countones(command_write));
+      end
+      if (!aclupd_cleanup) begin
+        clean_reads_q  <= '0;
+        clean_writes_q <= '0;
+      end else begin
+        for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
+          for (int way = 0; way < 2; way++) begin
+            if (arb_aclupd_grant[tuple][way] && aclupd_arb_acc[tuple][way].we) begin
+              clean_writes_q <= clean_writes_q + 1'b1;
+            end else if (arb_aclupd_grant[tuple][way]) begin
+              clean_reads_q <= clean_reads_q + 1'b1;
+            end
+          end
+        end
+      end
     end
   end
 
@@ -183,9 +231,26 @@ module brl_acl_upd_chk
       for (int way = 0; way < 2; way++) begin
         command_write[tuple][way] = arb_aclupd_grant[tuple][way] && aclupd_arb_acc[tuple][way].we
                                   && aclupd_init_done && !aclupd_cleanup;
+        command_read[tuple][way] = arb_aclupd_grant[tuple][way] && !aclupd_arb_acc[tuple][way].we
+                                 && !aclupd_cleanup;
       end
     end
   end
+
+  // A write still waiting for its slot, outside cleanup and initialization
+  always_comb begin
+    write_pending = 1'b0;
+    for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
+      for (int way = 0; way < 2; way++) begin
+        write_pending |= aclupd_arb_valid[tuple][way] && aclupd_arb_acc[tuple][way].we;
+      end
+    end
+    write_pending &= aclupd_init_done && !aclupd_cleanup;
+  end
+
+  // An add past its two home reads is searching or executing a cuckoo path
+  assign displacing = cmd_open_q && !aclupd_cmd_done_valid && open_op_q == ACL_OP_ADD
+                    && cmd_reads_q > TALLY_W'(2);
 
   // Nothing offered in reset. Sampled on the falling edge after a rising edge
   // in reset, because a reset that is already low when the simulation starts
@@ -223,6 +288,44 @@ module brl_acl_upd_chk
   ) |-> aclupd_cmd_done_valid && aclupd_cmd_done_status == STATUS_OK);
   cleanup_after_flip :
   assert property ($rose(aclupd_cleanup) |-> $changed(aclupd_version));
+
+  // A stage command completes only once every write it issued is performed,
+  // so a commit behind it cannot flip the version over a queued write.
+  done_after_writes :
+  assert property ($rose(aclupd_cmd_done_valid) |-> !write_pending);
+
+  // A batch that fits the list costs one read per recorded write and at most
+  // one write per read
+  cleanup_list_cost :
+  assert property ($fell(
+      aclupd_cleanup
+  ) && batch_writes_q <= TALLY_W'(LIST_DEPTH) |-> clean_reads_q == batch_writes_q &&
+      clean_writes_q <= clean_reads_q);
+
+  // Coverage
+  logic add_done;
+  assign add_done = $rose(
+      aclupd_cmd_done_valid
+  ) && open_op_q == ACL_OP_ADD && aclupd_cmd_done_status == STATUS_OK;
+
+  cov_insert_free_slot :
+  cover property (add_done && cmd_writes_q == TALLY_W'(1) && cmd_reads_q == TALLY_W'(2));
+  cov_insert_displace_1 :
+  cover property (add_done && cmd_writes_q == TALLY_W'(2));
+  cov_insert_displace_8 :
+  cover property (add_done && cmd_writes_q == TALLY_W'(MOVE_BOUND + 1));
+  cov_insert_stash :
+  cover property (add_done && cmd_writes_q == '0);
+  cov_table_full :
+  cover property ($rose(aclupd_cmd_done_valid) && aclupd_cmd_done_status == STATUS_TABLE_FULL);
+  cov_commit_during_displacement :
+  cover property (displacing && cmd_aclupd_valid && cmd_aclupd_cmd.op == ACL_OP_COMMIT);
+  cov_cleanup_list :
+  cover property ($fell(
+      aclupd_cleanup
+  ) && batch_writes_q != '0 && batch_writes_q <= TALLY_W'(LIST_DEPTH));
+  cov_cleanup_sweep :
+  cover property ($fell(aclupd_cleanup) && batch_writes_q > TALLY_W'(LIST_DEPTH));
 
   // Each way serves one tuple at a time outside initialization, so the write
   // checks below look at one bucket per way.
@@ -298,4 +401,4 @@ module brl_acl_upd_chk
 
 endmodule
 
-bind brl_acl_upd brl_acl_upd_chk u_brl_acl_upd_chk (.*);
+bind brl_acl_upd brl_acl_upd_chk #(.LIST_DEPTH(LIST_DEPTH)) u_brl_acl_upd_chk (.*);

@@ -46,7 +46,14 @@ module tb_acl_upd;
     logic [PRIO_W-1:0]   prio;
     logic [RULE_W-1:0]   rule;
     logic [ACTION_W-1:0] action;
+    logic                commit_behind;
   } request_t;
+
+  typedef struct {
+    int        tuple;
+    key_bits_t key;
+    logic      version;
+  } hidden_t;
 
   typedef struct {
     int                  cycle;
@@ -98,6 +105,18 @@ module tb_acl_upd;
   acl_mask_t                         model_mask             [NUM_TUPLES];
   logic                              model_version;
   rule_ref_t                         active_list            [         $];
+  rule_ref_t                         focus_list             [         $];
+  int                                focus_tuple;
+  int                                open_tuple;
+  int                                dirty_clocks           [NUM_TUPLES];
+  hidden_t                           hidden                 [         $];
+  acl_stash_t                        stash_last             [NUM_TUPLES];
+  int                                visibility_checks;
+  int                                move_writes;
+  int                                moves_lookup_before;
+  int                                moves_lookup_after;
+  logic                              move_last;
+  logic                              lookup_last;
   acl_key_t                          forced_keys            [         $];
 
   // Observed bank contents and test bookkeeping
@@ -280,11 +299,21 @@ module tb_acl_upd;
 
   function automatic void rebuild_active_list();
     active_list.delete();
+    focus_list.delete();
     for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
       foreach (model_q[model_version][tuple][key]) begin
         active_list.push_back('{tuple: tuple, key: key});
+        if (tuple == focus_tuple) begin
+          focus_list.push_back('{tuple: tuple, key: key});
+        end
       end
     end
+  endfunction
+
+  // Lookups aim mostly at one tuple's rules, where displacements happen
+  function automatic void set_focus(input int tuple);
+    focus_tuple = tuple;
+    rebuild_active_list();
   endfunction
 
   function automatic void reset_model();
@@ -298,6 +327,7 @@ module tb_acl_upd;
     end
     model_version = 1'b0;
     active_list.delete();
+    focus_list.delete();
     forced_keys.delete();
   endfunction
 
@@ -338,6 +368,10 @@ module tb_acl_upd;
         pending_t expected;
         if (forced_keys.size() != 0) begin
           key = forced_keys.pop_front();
+        end else if (focus_list.size() != 0 && $urandom_range(9) != 0) begin
+          rule_ref_t pick;
+          pick = focus_list[$urandom_range(focus_list.size()-1)];
+          key  = lookup_key_for(pick.tuple, pick.key);
         end else if (active_list.size() != 0 && $urandom_range(9) != 0) begin
           rule_ref_t pick;
           pick = active_list[$urandom_range(active_list.size()-1)];
@@ -366,6 +400,128 @@ module tb_acl_upd;
       end
     end
     now <= now + 1;
+  end
+
+  // Visibility of every rule of the active version
+  // A lookup that takes the banks in clock T sees the bank writes performed
+  // before T and compares the stash as it stands in clock T+1. So in every
+  // clock without an update grant we look for each rule in the banks first,
+  // and the rules not found there in the next clock's stash. Tuples are
+  // checked while a command works on them and for a few clocks after any
+  // write or stash change.
+  function automatic logic in_bank(input int tuple, input key_bits_t key, input logic version);
+    for (int way = 0; way < 2; way++) begin
+      acl_bucket_t bucket;
+      bucket = bank_q[tuple][way][acl_hash(key, 1'(way))];
+      for (int slot = 0; slot < ACL_ENTRIES; slot++) begin
+        if (bucket[slot].live[version] && bucket[slot].key == key) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  initial begin : visibility
+    forever begin
+      @(posedge clk);
+      if (!rst_n || !aclupd_init_done) begin
+        hidden.delete();
+        foreach (dirty_clocks[tuple]) dirty_clocks[tuple] = 0;
+      end else begin
+        foreach (hidden[index]) begin
+          if (!in_stash(hidden[index].tuple, hidden[index].key, hidden[index].version)) begin
+            fail($sformatf(
+                 "tuple %0d: a rule of version %0d is in neither bucket nor stash",
+                 hidden[index].tuple,
+                 hidden[index].version
+                 ));
+          end
+        end
+        hidden.delete();
+
+        for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
+          if (arb_aclupd_grant[tuple] != '0 || aclupd_probe_stash[tuple] != stash_last[tuple]) begin
+            dirty_clocks[tuple] = 4;
+          end
+          stash_last[tuple] = aclupd_probe_stash[tuple];
+        end
+        if (open_tuple >= 0) begin
+          dirty_clocks[open_tuple] = 4;
+        end
+
+        if (arb_aclupd_grant == '0) begin
+          for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
+            if (dirty_clocks[tuple] != 0) begin
+              visibility_checks++;
+              foreach (model_q[aclupd_version][tuple][key]) begin
+                if (!in_bank(tuple, key, aclupd_version)) begin
+                  hidden.push_back('{tuple: tuple, key: key, version: aclupd_version});
+                end
+              end
+            end
+          end
+        end
+
+        foreach (dirty_clocks[tuple]) begin
+          if (dirty_clocks[tuple] != 0) begin
+            dirty_clocks[tuple]--;
+          end
+        end
+      end
+    end
+  end
+
+  // Timing of moves against lookups
+  // A write that copies a rule still held in its other home bucket is the
+  // new copy of a move. We count the moves that had a lookup take the banks
+  // in the clock before and in the clock after, the two edges of the probe's
+  // stash offset.
+  function automatic logic copies_rule(input int tuple, input int way, input acl_bucket_t wdata);
+    acl_bucket_t prior;
+    prior = bank_q[tuple][way][aclupd_arb_acc[tuple][way].addr];
+    for (int slot = 0; slot < ACL_ENTRIES; slot++) begin
+      if (wdata[slot] != prior[slot] && wdata[slot].live != 2'b00) begin
+        acl_bucket_t other;
+        other = bank_q[tuple][1-way][acl_hash(wdata[slot].key, 1'(1-way))];
+        if (other[0] == wdata[slot] || other[1] == wdata[slot]) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  initial begin : move_timing
+    move_last   = 1'b0;
+    lookup_last = 1'b0;
+    forever begin
+      logic move_now;
+      @(posedge clk);
+      move_now = 1'b0;
+      if (rst_n && aclupd_init_done && !aclupd_cleanup) begin
+        for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
+          for (int way = 0; way < 2; way++) begin
+            if (arb_aclupd_grant[tuple][way] && aclupd_arb_acc[tuple][way].we && copies_rule(
+                    tuple, way, aclupd_arb_acc[tuple][way].wdata
+                )) begin
+              move_now = 1'b1;
+            end
+          end
+        end
+      end
+      if (move_now) begin
+        move_writes++;
+        if (lookup_last) begin
+          moves_lookup_before++;
+        end
+      end
+      if (move_last && probe_arb_acl_use) begin
+        moves_lookup_after++;
+      end
+      move_last   = move_now;
+      lookup_last = probe_arb_acl_use;
+    end
   end
 
   // Table consistency against the model, read from the observed banks
@@ -469,85 +625,52 @@ module tb_acl_upd;
     return 1'b0;
   endfunction
 
-  // Command driver. The model's answer is worked out before the command is sent.
-  task automatic serve_cmd(input acl_op_e op, input int tuple, input acl_key_t key,
-                           input acl_mask_t mask, input logic [PRIO_W-1:0] prio,
-                           input logic [RULE_W-1:0] rule, input logic [ACTION_W-1:0] action,
-                           output status_e status, output int clocks);
-    acl_cmd_t  command;
-    status_e   expected;
+  // The model's answer, worked out before the command is sent
+  function automatic status_e predict(input acl_op_e op, input int tuple, input acl_key_t key,
+                                      input acl_mask_t mask);
     key_bits_t masked;
     logic      inactive;
     logic      empty;
-    int        waited;
-    int        writes_before;
-
     inactive = !model_version;
-    masked = acl_apply_mask(key, mask);
-    empty = tuple_empty(tuple);
+    masked   = acl_apply_mask(key, mask);
+    empty    = tuple_empty(tuple);
     if (op == ACL_OP_COMMIT) begin
-      expected = STATUS_OK;
+      return STATUS_OK;
     end else if (op == ACL_OP_DEL && empty) begin
-      expected = STATUS_NOT_FOUND;
+      return STATUS_NOT_FOUND;
     end else if (!empty && mask != model_mask[tuple]) begin
-      expected = STATUS_INVALID;
+      return STATUS_INVALID;
     end else if (op == ACL_OP_ADD) begin
-      expected = model_q[inactive][tuple].exists(masked) ? STATUS_DUPLICATE : STATUS_OK;
+      return model_q[inactive][tuple].exists(masked) ? STATUS_DUPLICATE : STATUS_OK;
     end else begin
-      expected = model_q[inactive][tuple].exists(masked) ? STATUS_OK : STATUS_NOT_FOUND;
+      return model_q[inactive][tuple].exists(masked) ? STATUS_OK : STATUS_NOT_FOUND;
     end
+  endfunction
 
-    command.op = op;
-    command.tuple = TUPLE_W'(tuple);
-    command.key = key;
-    command.mask = mask;
-    command.prio = prio;
-    command.rule = rule;
-    command.action = action;
-
-    clocks = 0;
-    cmd_aclupd_cmd   <= command;
-    cmd_aclupd_valid <= 1'b1;
-    do begin
-      @(posedge clk);
-      clocks++;
-    end while (!aclupd_cmd_ready);
-    cmd_aclupd_valid <= 1'b0;
-    writes_before = write_count;
-    waited = 0;
-    do begin
-      @(posedge clk);
-      waited++;
-      if (!aclupd_cmd_done_valid) begin
-        clocks++;
-      end
-      if (waited > CMD_TIMEOUT) begin
-        fail("command did not complete");
-        $display("TEST FAILED");
-        $finish;
-      end
-    end while (!(aclupd_cmd_done_valid && cmd_aclupd_done_ready));
-    status = aclupd_cmd_done_status;
-    cmd_writes = write_count - writes_before;
-
-    if (status != expected && !(expected == STATUS_OK && op == ACL_OP_ADD && status == STATUS_TABLE_FULL)) begin
+  function automatic void apply(input request_t job, input status_e status, input status_e expected,
+                                input logic empty);
+    key_bits_t masked;
+    logic      inactive;
+    inactive = !model_version;
+    masked   = acl_apply_mask(job.key, job.mask);
+    if (status != expected && !(expected == STATUS_OK && job.op == ACL_OP_ADD
+        && status == STATUS_TABLE_FULL)) begin
       fail($sformatf(
            "%s on tuple %0d: status %s, expected %s",
-           op.name(),
-           tuple,
+           job.op.name(),
+           job.tuple,
            status.name(),
            expected.name()
            ));
     end
 
-    // Model update
     if (status == STATUS_OK) begin
-      unique case (op)
+      unique case (job.op)
         ACL_OP_ADD: begin
           if (empty) begin
-            model_mask[tuple] = mask;
+            model_mask[job.tuple] = job.mask;
           end
-          model_q[inactive][tuple][masked] = '{prio, rule, action};
+          model_q[inactive][job.tuple][masked] = '{job.prio, job.rule, job.action};
           if (cmd_writes == 0) begin
             stash_adds++;
           end else begin
@@ -563,7 +686,7 @@ module tb_acl_upd;
           if (cmd_writes == 0) begin
             stash_deletes++;
           end
-          model_q[inactive][tuple].delete(masked);
+          model_q[inactive][job.tuple].delete(masked);
         end
         default: begin
           if (aclupd_version == model_version) begin
@@ -579,26 +702,101 @@ module tb_acl_upd;
     end else if (status == STATUS_TABLE_FULL) begin
       full_answers++;
       if (!bucket_full(
-              bank_q[tuple][0][acl_hash(masked, 1'b0)]
+              bank_q[job.tuple][0][acl_hash(masked, 1'b0)]
           ) || !bucket_full(
-              bank_q[tuple][1][acl_hash(masked, 1'b1)]
+              bank_q[job.tuple][1][acl_hash(masked, 1'b1)]
           ) || !stash_full(
-              tuple
+              job.tuple
           )) begin
-        fail($sformatf("table full on tuple %0d with a home bucket or the stash not full", tuple));
+        fail($sformatf("table full on tuple %0d with a home bucket or the stash not full", job.tuple
+             ));
       end
+    end
+  endfunction
+
+  // Waits for the completion of the command that was accepted last
+  task automatic await_done(output status_e status, inout int clocks);
+    int waited;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+      if (!aclupd_cmd_done_valid) begin
+        clocks++;
+      end
+      if (waited > CMD_TIMEOUT) begin
+        fail("command did not complete");
+        $display("TEST FAILED");
+        $finish;
+      end
+    end while (!(aclupd_cmd_done_valid && cmd_aclupd_done_ready));
+    status = aclupd_cmd_done_status;
+  endtask
+
+  task automatic present(input acl_cmd_t command, inout int clocks);
+    cmd_aclupd_cmd   <= command;
+    cmd_aclupd_valid <= 1'b1;
+    do begin
+      @(posedge clk);
+      clocks++;
+    end while (!aclupd_cmd_ready);
+    cmd_aclupd_valid <= 1'b0;
+  endtask
+
+  // Command driver. With commit_behind set, an acl_commit waits at the engine
+  // while the command runs, and follows it at once.
+  task automatic serve_cmd(input request_t job, output status_e status, output int clocks);
+    acl_cmd_t command;
+    status_e  expected;
+    status_e  commit_status;
+    logic     empty;
+    int       writes_before;
+    int       commit_clocks;
+
+    expected = predict(job.op, job.tuple, job.key, job.mask);
+    empty = tuple_empty(job.tuple);
+    command.op = job.op;
+    command.tuple = TUPLE_W'(job.tuple);
+    command.key = job.key;
+    command.mask = job.mask;
+    command.prio = job.prio;
+    command.rule = job.rule;
+    command.action = job.action;
+
+    clocks = 0;
+    open_tuple = job.tuple;
+    present(command, clocks);
+    writes_before = write_count;
+    if (job.commit_behind) begin
+      cmd_aclupd_cmd   <= '{op: ACL_OP_COMMIT, default: '0};
+      cmd_aclupd_valid <= 1'b1;
+    end
+    await_done(status, clocks);
+    cmd_writes = write_count - writes_before;
+    apply(job, status, expected, empty);
+
+    if (job.commit_behind) begin
+      commit_clocks = 0;
+      while (!(cmd_aclupd_valid && aclupd_cmd_ready)) begin
+        @(posedge clk);
+      end
+      cmd_aclupd_valid <= 1'b0;
+      await_done(commit_status, commit_clocks);
+      apply('{op: ACL_OP_COMMIT, tuple: 0, mask: '0, key: '0, default: '0}, commit_status,
+            STATUS_OK, 1'b0);
     end
 
     // Wait for cleanup, then compare the tables
     while (aclupd_busy) begin
       @(posedge clk);
     end
-    if (op == ACL_OP_COMMIT) begin
+    open_tuple = -1;
+    if (job.op == ACL_OP_COMMIT || job.commit_behind) begin
       for (int index = 0; index < NUM_TUPLES; index++) begin
         check_tuple(index);
       end
     end else begin
-      check_tuple(tuple);
+      check_tuple(job.tuple);
     end
     check_stats();
   endtask
@@ -608,8 +806,9 @@ module tb_acl_upd;
   task automatic run_cmd(input acl_op_e op, input int tuple, input acl_key_t key,
                          input acl_mask_t mask, input logic [PRIO_W-1:0] prio,
                          input logic [RULE_W-1:0] rule, input logic [ACTION_W-1:0] action,
-                         output status_e status, output int clocks);
-    request = '{op, tuple, key, mask, prio, rule, action};
+                         output status_e status, output int clocks,
+                         input logic commit_behind = 1'b0);
+    request = '{op, tuple, key, mask, prio, rule, action, commit_behind};
     request_valid = 1'b1;
     wait (!request_valid);
     status = reply_status;
@@ -620,8 +819,7 @@ module tb_acl_upd;
     request_valid = 1'b0;
     forever begin
       wait (request_valid);
-      serve_cmd(request.op, request.tuple, request.key, request.mask, request.prio, request.rule,
-                request.action, reply_status, reply_clocks);
+      serve_cmd(request, reply_status, reply_clocks);
       request_valid = 1'b0;
     end
   end
@@ -896,6 +1094,40 @@ module tb_acl_upd;
       end
     end
     verify_all();
+
+    // The table is near full, so most of these adds displace rules while the
+    // commit waits behind them
+    $display("phase: commits waiting behind displacements");
+    for (int index = 0; index < 60; index++) begin
+      run_cmd(ACL_OP_ADD, T_FILL, random_key(FAM_V4), mask, random_prio(), RULE_W'($urandom), 4'd6,
+              status, clocks, 1'b1);
+    end
+    verify_all();
+  endtask
+
+  // More stage writes in one batch than the written-bucket list holds
+  task automatic phase_sweep();
+    acl_key_t key;
+    status_e  status;
+    int       start_count;
+    int       writes;
+
+    $display("phase: cleanup sweep after a batch that overflows the list");
+    key = random_key(FAM_V6);
+    writes = 0;
+    while (writes <= 2048) begin
+      start_count = write_count;
+      add_rule(T_BASIC6, key, model_mask[T_BASIC6], 16'd11, 16'd11, 4'd11, status);
+      expect_status(status, STATUS_OK, "churn add");
+      delete_rule(T_BASIC6, key, model_mask[T_BASIC6], status);
+      expect_status(status, STATUS_OK, "churn delete");
+      writes += write_count - start_count;
+    end
+    start_count = cleanup_clocks;
+    commit();
+    $display("sweep cleanup took %0d clocks after %0d writes", cleanup_clocks - start_count,
+             writes);
+    verify_all();
   endtask
 
   task automatic phase_mix();
@@ -1072,6 +1304,12 @@ module tb_acl_upd;
     stash_adds = 0;
     stash_deletes = 0;
     full_answers = 0;
+    focus_tuple = -1;
+    open_tuple = -1;
+    visibility_checks = 0;
+    move_writes = 0;
+    moves_lookup_before = 0;
+    moves_lookup_after = 0;
     lookup_pct = 80;
     grant_pct = 50;
     ready_pct = 70;
@@ -1087,11 +1325,16 @@ module tb_acl_upd;
 
     phase_basic();
     phase_wide();
+    set_focus(T_CLUSTER);
     phase_cluster();
+    set_focus(-1);
     lookup_pct = 50;
+    set_focus(T_FILL);
     phase_fill();
+    set_focus(-1);
     lookup_pct = 80;
     phase_mix();
+    phase_sweep();
     phase_speed();
     lookup_pct = 80;
     grant_pct  = 50;
@@ -1102,6 +1345,12 @@ module tb_acl_upd;
              lookups_checked, hits_checked, chain_adds, max_moves);
     $display("stash adds %0d, stash deletes %0d, table full answers %0d, cleanup clocks %0d",
              stash_adds, stash_deletes, full_answers, cleanup_clocks);
+    $display("clocks with every rule of the checked tuples looked for: %0d", visibility_checks);
+    $display("moves %0d, with a lookup in the clock before %0d, in the clock after %0d",
+             move_writes, moves_lookup_before, moves_lookup_after);
+    if (moves_lookup_before == 0 || moves_lookup_after == 0) begin
+      fail("no move had a lookup at both edges of the stash offset");
+    end
     if (max_moves < 2 || stash_adds == 0 || stash_deletes == 0 || full_answers == 0) begin
       fail("a displacement chain, stash use or table full was not covered");
     end
