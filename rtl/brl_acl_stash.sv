@@ -1,9 +1,11 @@
-// ACL stash flops of every tuple, with the engine's compare of one tuple
+// ACL stash flops of every tuple. Each tuple's four entries form a ring that
+// the engine can rotate by one entry per clock, and the engine compares and
+// writes only the entry at the head of the ring. The probe compares every
+// entry wherever it sits, so a rotation never hides a rule from a lookup.
 module brl_acl_stash
   import brl_pkg::*;
 #(
     localparam int TUPLE_IDX_W   = NUM_TUPLES > 1 ? $clog2(NUM_TUPLES) : 1,
-    localparam int STASH_IDX_W   = $clog2(STASH_ENTRIES),
     localparam int STASH_FREED_W = $clog2(STASH_ENTRIES + 1)
 ) (
     input logic clk,
@@ -13,21 +15,24 @@ module brl_acl_stash
     input logic     [TUPLE_IDX_W-1:0] upd_stash_tuple,
     input acl_key_t                   upd_stash_key,
 
-    output logic [STASH_ENTRIES-1:0] stash_upd_match,
-    output logic [STASH_ENTRIES-1:0] stash_upd_free,
-    output logic [STASH_ENTRIES-1:0] stash_upd_active,
+    output logic stash_upd_match,
+    output logic stash_upd_free,
+    output logic stash_upd_active,
 
-    input logic                   upd_stash_add,
-    input logic                   upd_stash_delete,
-    input logic [STASH_IDX_W-1:0] upd_stash_index,
-    input logic [     PRIO_W-1:0] upd_stash_prio,
-    input logic [     RULE_W-1:0] upd_stash_rule,
-    input logic [   ACTION_W-1:0] upd_stash_action,
-    input logic                   upd_stash_clean,
+    input logic                upd_stash_rotate,
+    input logic                upd_stash_add,
+    input logic                upd_stash_delete,
+    input logic [  PRIO_W-1:0] upd_stash_prio,
+    input logic [  RULE_W-1:0] upd_stash_rule,
+    input logic [ACTION_W-1:0] upd_stash_action,
+    input logic                upd_stash_clean,
 
-    output logic [NUM_TUPLES-1:0][STASH_FREED_W-1:0] stash_upd_freed,
-    output acl_stash_t [NUM_TUPLES-1:0] aclupd_probe_stash
+    output logic       [NUM_TUPLES-1:0][STASH_FREED_W-1:0] stash_upd_freed,
+    output acl_stash_t [NUM_TUPLES-1:0]                    aclupd_probe_stash
 );
+
+  localparam int HEAD = 0;
+  localparam int TAIL = STASH_ENTRIES - 1;
 
   typedef struct packed {
     acl_key_t            key;
@@ -39,6 +44,7 @@ module brl_acl_stash
   logic        [NUM_TUPLES-1:0][STASH_ENTRIES-1:0][1:0] live_q;
   stash_body_t [NUM_TUPLES-1:0][STASH_ENTRIES-1:0]      body_q;
   logic        [           1:0]                         inactive_live;
+  logic        [           1:0]                         head_live;
 
   assign inactive_live = upd_stash_version ? 2'b01 : 2'b10;
 
@@ -57,15 +63,12 @@ module brl_acl_stash
     end
   end
 
-  // Compare for the command's tuple
-  always_comb begin
-    for (int entry = 0; entry < STASH_ENTRIES; entry++) begin
-      stash_upd_match[entry] = (live_q[upd_stash_tuple][entry] & inactive_live) != 2'b00
-                             && body_q[upd_stash_tuple][entry].key == upd_stash_key;
-      stash_upd_free[entry] = live_q[upd_stash_tuple][entry] == 2'b00;
-      stash_upd_active[entry] = live_q[upd_stash_tuple][entry][upd_stash_version];
-    end
-  end
+  // Head of the command's tuple
+  assign head_live = live_q[upd_stash_tuple][HEAD];
+  assign stash_upd_match  = (head_live & inactive_live) != 2'b00
+                          && body_q[upd_stash_tuple][HEAD].key == upd_stash_key;
+  assign stash_upd_free = head_live == 2'b00;
+  assign stash_upd_active = head_live[upd_stash_version];
 
   // Entries dead in the new active version
   always_comb begin
@@ -91,18 +94,27 @@ module brl_acl_stash
           live_q[tuple][entry][!upd_stash_version] <= live_q[tuple][entry][upd_stash_version];
         end
       end
+    end else if (upd_stash_rotate) begin
+      for (int entry = 0; entry < TAIL; entry++) begin
+        live_q[upd_stash_tuple][entry] <= live_q[upd_stash_tuple][entry+1];
+      end
+      live_q[upd_stash_tuple][TAIL] <= live_q[upd_stash_tuple][HEAD];
     end else if (upd_stash_add) begin
-      live_q[upd_stash_tuple][upd_stash_index] <= inactive_live;
+      live_q[upd_stash_tuple][HEAD] <= inactive_live;
     end else if (upd_stash_delete) begin
-      live_q[upd_stash_tuple][upd_stash_index] <= live_q[upd_stash_tuple][upd_stash_index]
-                                                 & ~inactive_live;
+      live_q[upd_stash_tuple][HEAD] <= head_live & ~inactive_live;
     end
   end
 
   // Rule bodies
   always_ff @(posedge clk) begin
-    if (upd_stash_add) begin
-      body_q[upd_stash_tuple][upd_stash_index] <= '{
+    if (upd_stash_rotate) begin
+      for (int entry = 0; entry < TAIL; entry++) begin
+        body_q[upd_stash_tuple][entry] <= body_q[upd_stash_tuple][entry+1];
+      end
+      body_q[upd_stash_tuple][TAIL] <= body_q[upd_stash_tuple][HEAD];
+    end else if (upd_stash_add) begin
+      body_q[upd_stash_tuple][HEAD] <= '{
           key: upd_stash_key,
           prio: upd_stash_prio,
           rule: upd_stash_rule,

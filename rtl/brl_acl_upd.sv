@@ -36,7 +36,7 @@ module brl_acl_upd
   localparam int TUPLE_IDX_W = NUM_TUPLES > 1 ? $clog2(NUM_TUPLES) : 1;
   localparam int PATH_NODES = MOVE_BOUND + 1;
   localparam int NODE_W = $clog2(PATH_NODES);
-  localparam int STASH_IDX_W = $clog2(STASH_ENTRIES);
+  localparam int SCAN_W = $clog2(STASH_ENTRIES + 1);
   localparam int ENTRY_COUNT_W = $clog2(2 * ACL_BUCKETS * ACL_ENTRIES + STASH_ENTRIES + 1);
   localparam int FREED_W = $clog2(ACL_ENTRIES + 1);
   localparam int STASH_FREED_W = $clog2(STASH_ENTRIES + 1);
@@ -52,7 +52,8 @@ module brl_acl_upd
     ST_CHOOSE,
     ST_SEARCH,
     ST_EXEC_READ,
-    ST_EXEC_WRITE
+    ST_EXEC_WRITE,
+    ST_STASH
   } state_e;
 
   if (ACL_ENTRIES != 2) begin : g_bad_entries
@@ -60,131 +61,122 @@ module brl_acl_upd
   end
 
   // Control
-  state_e                                             state_q;
-  logic                                               done_valid_q;
-  status_e                                            done_status_q;
-  logic                                               version_q;
-  logic                                               init_first_q;
-  logic                                               init_done_q;
-  logic        [       ACL_AW-1:0]                    init_addr_q;
-  logic        [             15:0]                    lfsr_q;
-  logic        [              1:0]                    landed_q;
-  logic        [              1:0]                    wanted_q;
-  logic                                               write_way_q;
-  logic                                               write_slot_q;
-  logic                                               write_frees_q;
-  logic                                               source_new_q;
-  logic                                               source_slot_q;
+  state_e                                           state_q;
+  logic                                             done_valid_q;
+  status_e                                          done_status_q;
+  logic                                             version_q;
+  logic                                             init_first_q;
+  logic                                             init_done_q;
+  logic        [     ACL_AW-1:0]                    init_addr_q;
+  logic        [           15:0]                    lfsr_q;
+  logic        [            1:0]                    landed_q;
+  logic        [            1:0]                    wanted_q;
+  logic                                             write_way_q;
+  logic                                             write_slot_q;
+  logic                                             write_frees_q;
+  logic                                             source_new_q;
+  logic                                             source_slot_q;
 
   // Tuple masks and counts
-  acl_mask_t   [   NUM_TUPLES-1:0]                    mask_q;
-  logic        [   NUM_TUPLES-1:0][ENTRY_COUNT_W-1:0] entry_count_q;
-  logic        [              1:0][      COUNT_W-1:0] version_count_q;
+  acl_mask_t   [ NUM_TUPLES-1:0]                    mask_q;
+  logic        [ NUM_TUPLES-1:0][ENTRY_COUNT_W-1:0] entry_count_q;
+  logic        [            1:0][      COUNT_W-1:0] version_count_q;
 
   // Command under way, key already masked
-  acl_cmd_t                                           cmd_q;
-  logic        [  TUPLE_IDX_W-1:0]                    tuple;
-  acl_entry_t                                         new_entry;
-  logic        [              1:0]                    inactive_live;
-  logic                                               tuple_empty;
-  logic                                               mask_equal;
-  logic        [STASH_ENTRIES-1:0]                    stash_match;
-  logic        [STASH_ENTRIES-1:0]                    stash_free;
-  logic        [STASH_ENTRIES-1:0]                    stash_active;
-  logic        [STASH_ENTRIES-1:0]                    stash_match_q;
-  logic        [STASH_ENTRIES-1:0]                    stash_free_q;
+  acl_cmd_t                                         cmd_q;
+  logic        [TUPLE_IDX_W-1:0]                    tuple;
+  acl_entry_t                                       new_entry;
+  logic        [            1:0]                    inactive_live;
+  logic                                             tuple_empty;
+  logic                                             mask_equal;
+  logic                                             stash_match;
+  logic                                             stash_free;
+  logic                                             stash_active;
+  logic                                             stash_found_q;
+  logic                                             stash_room_q;
+  logic        [     SCAN_W-1:0]                    scan_step_q;
+  logic                                             scan_done;
+  logic                                             stash_rotate;
 
   // Cuckoo path
-  logic        [       NODE_W-1:0]                    path_len_q;
-  logic                                               start_way_q;
-  logic                                               node_way_q;
-  logic                                               victim_slot_q;
-  logic                                               retry_q;
-  logic        [       ACL_AW-1:0]                    other_addr_q;
-  logic        [   PATH_NODES-1:0][       ACL_AW-1:0] path_addr_q;
-  logic        [   PATH_NODES-1:0]                    path_slot_q;
-  logic        [       NODE_W-1:0]                    exec_index_q;
+  logic        [     NODE_W-1:0]                    path_len_q;
+  logic                                             start_way_q;
+  logic                                             node_way_q;
+  logic                                             victim_slot_q;
+  logic                                             retry_q;
+  logic        [     ACL_AW-1:0]                    other_addr_q;
+  logic        [ PATH_NODES-1:0][       ACL_AW-1:0] path_addr_q;
+  logic        [ PATH_NODES-1:0]                    path_slot_q;
+  logic        [     NODE_W-1:0]                    exec_index_q;
 
   // Way ports
-  logic        [   NUM_TUPLES-1:0][              1:0] port_valid_q;
-  logic        [              1:0]                    port_write_q;
-  logic        [              1:0][       ACL_AW-1:0] port_addr_q;
-  logic        [              1:0][  TUPLE_IDX_W-1:0] port_tuple_q;
-  logic        [              1:0]                    port_return_q;
-  logic        [              1:0]                    port_land_q;
-  acl_bucket_t [              1:0]                    port_bucket_q;
-  acl_bucket_t [              1:0]                    port_wdata;
-  logic        [              1:0]                    port_grant;
-  logic        [              1:0]                    port_issue;
-  logic        [              1:0]                    port_issue_write;
-  logic        [              1:0][       ACL_AW-1:0] port_issue_addr;
-  logic        [              1:0][  TUPLE_IDX_W-1:0] port_issue_tuple;
-  logic        [              1:0]                    cmd_issue;
-  logic        [              1:0]                    cmd_issue_write;
-  logic        [              1:0][       ACL_AW-1:0] cmd_issue_addr;
-  logic                                               init_load;
-  logic                                               init_all_granted;
-  logic        [       ACL_AW-1:0]                    init_next_addr;
-  logic        [              1:0]                    landed;
+  logic        [ NUM_TUPLES-1:0][              1:0] port_valid_q;
+  logic        [            1:0]                    port_write_q;
+  logic        [            1:0][       ACL_AW-1:0] port_addr_q;
+  logic        [            1:0][  TUPLE_IDX_W-1:0] port_tuple_q;
+  logic        [            1:0]                    port_return_q;
+  logic        [            1:0]                    port_land_q;
+  acl_bucket_t [            1:0]                    port_bucket_q;
+  acl_bucket_t [            1:0]                    port_wdata;
+  logic        [            1:0]                    port_grant;
+  logic        [            1:0]                    port_issue;
+  logic        [            1:0]                    port_issue_write;
+  logic        [            1:0][       ACL_AW-1:0] port_issue_addr;
+  logic        [            1:0][  TUPLE_IDX_W-1:0] port_issue_tuple;
+  logic        [            1:0]                    cmd_issue;
+  logic        [            1:0]                    cmd_issue_write;
+  logic        [            1:0][       ACL_AW-1:0] cmd_issue_addr;
+  logic                                             init_load;
+  logic                                             init_all_granted;
+  logic        [     ACL_AW-1:0]                    init_next_addr;
+  logic        [            1:0]                    landed;
 
   // Hash units, one per way
-  acl_key_t    [              1:0]                    hash_key;
-  logic        [              1:0][       ACL_AW-1:0] hash_addr;
+  acl_key_t    [            1:0]                    hash_key;
+  logic        [            1:0][       ACL_AW-1:0] hash_addr;
 
   // Decisions
-  logic                                               cmd_accept;
-  logic                                               finish;
-  status_e                                            finish_status;
-  logic                                               entry_added;
-  logic                                               entry_deleted;
-  logic                                               entry_freed;
-  logic                                               stash_add;
-  logic                                               stash_delete;
-  logic        [  STASH_IDX_W-1:0]                    stash_index;
-  logic        [              1:0][  ACL_ENTRIES-1:0] entry_match;
-  logic        [              1:0][  ACL_ENTRIES-1:0] entry_free;
-  logic                                               place_way;
-  logic                                               place_slot;
-  logic                                               delete_way;
-  logic                                               delete_slot;
-  logic                                               start_way;
-  logic                                               next_way;
-  logic        [       ACL_AW-1:0]                    next_addr;
-  logic                                               next_visited;
-  logic                                               search_free;
-  logic                                               search_slot;
-  logic                                               exec_way;
-  logic        [       NODE_W-1:0]                    exec_prior;
-  logic                                               reads_landed;
-  logic                                               search_stash;
+  logic                                             cmd_accept;
+  logic                                             finish;
+  status_e                                          finish_status;
+  logic                                             entry_added;
+  logic                                             entry_deleted;
+  logic                                             entry_freed;
+  logic                                             stash_add;
+  logic                                             stash_delete;
+  logic        [            1:0][  ACL_ENTRIES-1:0] entry_match;
+  logic        [            1:0][  ACL_ENTRIES-1:0] entry_free;
+  logic                                             place_way;
+  logic                                             place_slot;
+  logic                                             delete_way;
+  logic                                             delete_slot;
+  logic                                             start_way;
+  logic                                             next_way;
+  logic        [     ACL_AW-1:0]                    next_addr;
+  logic                                             next_visited;
+  logic                                             search_free;
+  logic                                             search_slot;
+  logic                                             exec_way;
+  logic        [     NODE_W-1:0]                    exec_prior;
+  logic                                             reads_landed;
+  logic                                             search_stash;
 
   // Cleanup
-  logic                                               record_valid;
-  logic                                               record_way;
-  logic                                               clean_issue;
-  logic                                               clean_issue_write;
-  logic                                               clean_issue_way;
-  logic        [  TUPLE_IDX_W-1:0]                    clean_issue_tuple;
-  logic        [       ACL_AW-1:0]                    clean_issue_addr;
-  logic                                               clean_stash;
-  logic                                               clean_free_valid;
-  logic        [  TUPLE_IDX_W-1:0]                    clean_free_tuple;
-  logic        [      FREED_W-1:0]                    clean_free_count;
-  logic                                               clean_finish;
-  logic                                               clean_busy;
-  logic                                               clean_start;
-  logic        [   NUM_TUPLES-1:0][STASH_FREED_W-1:0] stash_freed;
-
-  function automatic logic [STASH_IDX_W-1:0] first_set(input logic [STASH_ENTRIES-1:0] bits);
-    logic [STASH_IDX_W-1:0] index;
-    index = '0;
-    for (int entry = STASH_ENTRIES - 1; entry >= 0; entry--) begin
-      if (bits[entry]) begin
-        index = STASH_IDX_W'(entry);
-      end
-    end
-    return index;
-  endfunction
+  logic                                             record_valid;
+  logic                                             record_way;
+  logic                                             clean_issue;
+  logic                                             clean_issue_write;
+  logic                                             clean_issue_way;
+  logic        [TUPLE_IDX_W-1:0]                    clean_issue_tuple;
+  logic        [     ACL_AW-1:0]                    clean_issue_addr;
+  logic                                             clean_stash;
+  logic                                             clean_free_valid;
+  logic        [TUPLE_IDX_W-1:0]                    clean_free_tuple;
+  logic        [    FREED_W-1:0]                    clean_free_count;
+  logic                                             clean_finish;
+  logic                                             clean_busy;
+  logic                                             clean_start;
+  logic        [ NUM_TUPLES-1:0][STASH_FREED_W-1:0] stash_freed;
 
   function automatic logic [ACL_ENTRIES-1:0] free_slots(input acl_bucket_t bucket);
     return {bucket[1].live == 2'b00, bucket[0].live == 2'b00};
@@ -403,7 +395,7 @@ module brl_acl_upd
     entry_freed     = 1'b0;
     stash_add       = 1'b0;
     stash_delete    = 1'b0;
-    stash_index     = first_set(stash_free_q);
+    stash_rotate    = 1'b0;
     clean_start     = 1'b0;
 
     unique case (state_q)
@@ -430,17 +422,11 @@ module brl_acl_upd
           if (entry_match != '0) begin
             cmd_issue[delete_way]       = 1'b1;
             cmd_issue_write[delete_way] = 1'b1;
-          end else if (stash_match_q != '0) begin
-            finish        = 1'b1;
-            entry_deleted = 1'b1;
-            stash_delete  = 1'b1;
-            stash_index   = first_set(stash_match_q);
-            entry_freed   = !stash_active[stash_index];
-          end else begin
+          end else if (!stash_found_q) begin
             finish        = 1'b1;
             finish_status = STATUS_NOT_FOUND;
           end
-        end else if (entry_match != '0 || stash_match_q != '0) begin
+        end else if (entry_match != '0 || stash_found_q) begin
           finish        = 1'b1;
           finish_status = STATUS_DUPLICATE;
         end else if (entry_free != '0) begin
@@ -458,10 +444,8 @@ module brl_acl_upd
       end
       ST_CHOOSE: begin
         if (search_stash) begin
-          finish        = 1'b1;
-          finish_status = stash_free_q != '0 ? STATUS_OK : STATUS_TABLE_FULL;
-          entry_added   = stash_free_q != '0;
-          stash_add     = stash_free_q != '0;
+          finish        = !stash_room_q;
+          finish_status = STATUS_TABLE_FULL;
         end else if (!next_visited) begin
           cmd_issue[next_way]      = 1'b1;
           cmd_issue_addr[next_way] = next_addr;
@@ -495,8 +479,24 @@ module brl_acl_upd
           end
         end
       end
+      ST_STASH: begin
+        if (cmd_q.op == ACL_OP_ADD ? stash_free : stash_match) begin
+          finish        = 1'b1;
+          entry_added   = cmd_q.op == ACL_OP_ADD;
+          entry_deleted = cmd_q.op == ACL_OP_DEL;
+          entry_freed   = cmd_q.op == ACL_OP_DEL && !stash_active;
+          stash_add     = cmd_q.op == ACL_OP_ADD;
+          stash_delete  = cmd_q.op == ACL_OP_DEL;
+        end else begin
+          stash_rotate = 1'b1;
+        end
+      end
       default: ;
     endcase
+
+    if (!scan_done) begin
+      stash_rotate = 1'b1;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -556,7 +556,7 @@ module brl_acl_upd
           state_q  <= finish ? ST_IDLE : ST_READ;
         end
         ST_READ: begin
-          if (reads_landed) begin
+          if (reads_landed && scan_done) begin
             state_q <= ST_PLACE;
           end
         end
@@ -574,6 +574,8 @@ module brl_acl_upd
             state_q <= ST_IDLE;
           end else if (cmd_issue != '0) begin
             state_q <= ST_WRITE;
+          end else if (cmd_q.op == ACL_OP_DEL) begin
+            state_q <= ST_STASH;
           end else begin
             state_q <= ST_CHOOSE;
           end
@@ -586,6 +588,8 @@ module brl_acl_upd
         ST_CHOOSE: begin
           if (finish) begin
             state_q <= ST_IDLE;
+          end else if (search_stash) begin
+            state_q <= ST_STASH;
           end else if (next_visited) begin
             victim_slot_q <= !victim_slot_q;
             retry_q       <= 1'b1;
@@ -630,8 +634,35 @@ module brl_acl_upd
             state_q      <= ST_EXEC_READ;
           end
         end
+        ST_STASH: begin
+          if (finish) begin
+            state_q <= ST_IDLE;
+          end
+        end
         default: state_q <= ST_IDLE;
       endcase
+    end
+  end
+
+  // Stash scan
+  // While the home buckets are read, the tuple's stash ring turns once, so
+  // that every entry passes the head, where it is compared with the key. The
+  // ring ends as it started.
+  assign scan_done = scan_step_q == SCAN_W'(STASH_ENTRIES);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_step_q   <= SCAN_W'(STASH_ENTRIES);
+      stash_found_q <= 1'b0;
+      stash_room_q  <= 1'b0;
+    end else if (state_q == ST_DECODE && cmd_issue != '0) begin
+      scan_step_q   <= '0;
+      stash_found_q <= 1'b0;
+      stash_room_q  <= 1'b0;
+    end else if (!scan_done) begin
+      scan_step_q   <= scan_step_q + 1'b1;
+      stash_found_q <= stash_found_q || stash_match;
+      stash_room_q  <= stash_room_q || stash_free;
     end
   end
 
@@ -640,10 +671,6 @@ module brl_acl_upd
     if (cmd_accept) begin
       cmd_q     <= cmd_aclupd_cmd;
       cmd_q.key <= acl_apply_mask(cmd_aclupd_cmd.key, cmd_aclupd_cmd.mask);
-    end
-    if (state_q == ST_DECODE) begin
-      stash_match_q <= stash_match;
-      stash_free_q  <= stash_free;
     end
   end
 
@@ -716,9 +743,9 @@ module brl_acl_upd
       .stash_upd_match   (stash_match),
       .stash_upd_free    (stash_free),
       .stash_upd_active  (stash_active),
+      .upd_stash_rotate  (stash_rotate),
       .upd_stash_add     (stash_add),
       .upd_stash_delete  (stash_delete),
-      .upd_stash_index   (stash_index),
       .upd_stash_prio    (cmd_q.prio),
       .upd_stash_rule    (cmd_q.rule),
       .upd_stash_action  (cmd_q.action),

@@ -366,15 +366,27 @@ module brl_acl_upd_chk
   assert property ($onehot0(command_write));
 
   // Stash entries change only in the ways a stage command or a cleanup may
-  for (genvar tuple = 0; tuple < NUM_TUPLES; tuple++) begin : g_stash
-    for (genvar slot = 0; slot < STASH_ENTRIES; slot++) begin : g_slot
-      stash_change :
-      assert property (aclupd_init_done && $past(
-          aclupd_init_done
-      ) |-> stash_change_ok(
-          $past(aclupd_probe_stash[tuple][slot]), aclupd_probe_stash[tuple][slot]
-      ));
+  // The ring of one tuple turns as a whole, or its entries change only in the
+  // ways a stage command or a cleanup may
+  function automatic logic stash_step_ok(input acl_stash_t prior, input acl_stash_t now);
+    logic turned;
+    logic changed_ok;
+    turned = 1'b1;
+    changed_ok = 1'b1;
+    for (int slot = 0; slot < STASH_ENTRIES; slot++) begin
+      turned &= now[slot] == prior[(slot+1)%STASH_ENTRIES];
+      changed_ok &= stash_change_ok(prior[slot], now[slot]);
     end
+    return turned || changed_ok;
+  endfunction
+
+  for (genvar tuple = 0; tuple < NUM_TUPLES; tuple++) begin : g_stash
+    stash_change :
+    assert property (aclupd_init_done && $past(
+        aclupd_init_done
+    ) |-> stash_step_ok(
+        $past(aclupd_probe_stash[tuple]), aclupd_probe_stash[tuple]
+    ));
   end
 
   for (genvar tuple = 0; tuple < NUM_TUPLES; tuple++) begin : g_tuple

@@ -1077,12 +1077,14 @@ module tb_acl_upd;
       delete_rule(T_FILL, keys[index], mask, status);
       expect_status(status, STATUS_OK, "delete in the filled tuple");
     end
+    // Each stash delete turns the ring, so we look again after every one
     for (int slot = 0; slot < STASH_ENTRIES; slot++) begin
       acl_entry_t entry;
       entry = aclupd_probe_stash[T_FILL][slot];
       if (entry.live[!model_version]) begin
         run_cmd(ACL_OP_DEL, T_FILL, entry.key, mask, '0, '0, '0, status, clocks);
         expect_status(status, STATUS_OK, "delete in the stash");
+        slot = -1;
       end
     end
     commit();
