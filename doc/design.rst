@@ -40,14 +40,30 @@ cycle. The lookup latency seen at the ports is ``LOOKUP_LATENCY`` (37) clocks:
 a request accepted in the clock before cycle 0 has its result valid in cycle 36,
 when the result FIFO is empty and the result port is ready.
 
-The ACL path hashes the masked key of every tuple in cycle 0 and registers the
-bank addresses. It reads both banks of every tuple in cycle 1 and registers the
-stash of every tuple at the end of cycle 1, so the stash is sampled at the same
-point as the banks. The compares, the version filter and the priority reduction
-follow in pipeline stages, and every lookup is past all of them by cycle
-``STG_ACL_ACC + ACL_DRAIN_CLOCKS``. A delay line brings the ACL result to cycle
-35, where ``brl_lpm_pipe`` merges it (``probe_pipe_result``). An ACL miss
-carries the default action from the control register.
+The ACL path runs beside the route path in ``brl_acl_probe``:
+
+=====  ==========================================================================
+Cycle  ACL path
+=====  ==========================================================================
+0      key masked with every tuple's mask, both bucket addresses of every tuple
+       hashed and registered
+1      both banks of every tuple accessed
+2      bucket entries compared on the bank outputs and stash entries on the
+       flops of ``brl_acl_upd``, the live bit of the lookup's version ANDed into
+       each match, and match, priority, rule and action of every entry
+       registered
+3      one match per tuple, best of each group of four tuples registered
+4      best of the groups, delay line loaded
+35     ACL result merged by ``brl_lpm_pipe`` (``probe_pipe_result``)
+=====  ==========================================================================
+
+Note that the stash is sampled one clock after the banks. A lookup that
+accesses the banks in cycle t sees every bank write performed before cycle t
+and the stash as it stands in cycle t+1, which holds every stash write enabled
+in cycle t or earlier. The clearing rule under "ACL engine and probe" keeps a
+moved rule visible across this offset. Every lookup is past the compare by
+cycle ``STG_ACL_ACC + ACL_DRAIN_CLOCKS``. An ACL miss carries the default
+action from the control register.
 
 ``brl_key`` samples the active ACL version when it accepts a lookup and checks
 the VRF range there. An out-of-range VRF gives a route miss, an ACL miss with
@@ -158,6 +174,32 @@ drives them to the probe. It reads and writes the bucket banks through the
 arbiter like the route engine. It owns the active version bit, which it flips
 in a clock of its choosing between two lookups, and ``brl_key`` samples it.
 
+The probe keeps no copy of a bucket or of the stash. It compares the four
+bucket entries of a tuple on the outputs of its two banks and the four stash
+entries on the engine's flops, all in cycle 2, and registers only the match,
+priority, rule and action of each of them. A lookup matches an entry only if
+the entry's live bit for the lookup's version is set, and that bit is tested in
+the same clock. A rule staged in the inactive version therefore never matches
+before its commit.
+
+Bucket addresses come from ``acl_hash`` in ``brl_pkg``, which the engine uses
+too. The masked key is folded by XOR to 32 bits for way 0 and to 29 bits for
+way 1, and each fold goes through a CRC-16 matrix cut to the bucket address
+width. The two fold widths keep the ways independent, so two keys that differ
+in two bits never share both buckets. The fold costs about a third of a full
+315-bit matrix.
+
+The probe does not pipeline the masks either. It reads a tuple's mask in cycle
+0 for the hash and again in cycle 2 for the compare. This is safe because the
+engine changes a mask only while its tuple holds no entry in either version,
+and then no lookup in flight can match anything in that tuple.
+
+Inside one tuple only copies of one rule can match, because a key is unique in
+each version and the copies of a moved rule are identical, so the probe takes
+any hit. Across tuples the larger priority wins and a tie goes to the lower
+tuple index. Groups of four tuples are reduced in cycle 3 and the groups in
+cycle 4, and a delay line carries the result to cycle 35.
+
 The engine runs one stage command at a time and has one port per way. Each
 port holds one request (address, write flag, tuple) until its grant, and
 registers the bucket it reads in the clock after the grant. That register is
@@ -169,12 +211,17 @@ so the write data is logic on the register and not a second register. Both
 stay unchanged until the grant.
 
 An add masks its key on acceptance. In the next clock the two hash units
-give the home buckets, both reads are issued, and the key is compared with
-the tuple's four stash entries. When both buckets are back, a match live in
+give the home buckets and both reads are issued. While they are out, the
+tuple's stash turns once as a ring. In each clock the entry at its head is
+compared with the key and the ring moves on by one entry, so after four
+clocks every entry has been compared and the ring is back where it started.
+The probe compares every stash entry wherever it sits, so the turning is
+never seen by a lookup, and the engine needs one compare and one tuple mux
+of one entry instead of four. When both buckets are back, a match live in
 the inactive version in a bucket or the stash answers duplicate. Otherwise
 the rule is written into a free slot, in the bucket with more free slots.
-A delete clears the inactive live bit of the matching entry, in its bucket
-or in the stash. A stage command completes in the clock after its last write
+A delete clears the inactive live bit of the matching entry in its bucket,
+or turns the stash until the entry is at the head and clears it there. A stage command completes in the clock after its last write
 is granted, and the grant is the clock in which the write is performed, so
 an acl_commit queued behind it never flips the version over a write that is
 still waiting for a slot.
@@ -187,8 +234,9 @@ path in that way, nor the other home bucket. If it is, the other slot gets
 one try, and after that the search gives up. The search stops at the first
 node with a free slot, or gives up when node 8 is full, which bounds a path
 at 8 moves. The path is kept as one address and one slot per node and
-nothing else. A search that gives up changes nothing in the banks. The rule
-then goes into a free stash entry, or the answer is table full.
+nothing else. A search that gives up changes nothing in the banks. The stash
+then turns until a free entry is at its head and takes the rule there, or the
+answer is table full when the scan found no free entry.
 
 The path is executed from the free end back. Step j re-reads node j and node
 j-1, which are in different ways, so both reads run in parallel. Node j is
@@ -214,42 +262,54 @@ clean and writes nothing. A batch with more than 2,048 stage writes stops
 filling the list, and cleanup then sweeps both ways of every bucket of the
 tuples the batch touched. The next ACL command waits until cleanup ends.
 
-The probe compares a lookup's bucket entries straight off the bank outputs
-and its stash against the engine's stash flops, both in the clock after the
-bank access, with the lookup's version bit applied there. A lookup that
-takes the banks in clock T therefore sees every bank write performed before
-T and every stash change made up to and including T. No update write is
-performed in T itself, because the lookup holds every ACL bank in that clock.
-Every move copies before it clears, with one rule: the old copy is cleared no
-earlier than the clock in which the new copy is performed. With the new copy
-performed in clock N and the old one cleared in clock O (O ≥ N), the lookup
-finds the rule in every case:
+Moves and the clearing rule
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-====================  ================================  ================================
-Move                  New copy seen when                Otherwise the old copy is seen
-====================  ================================  ================================
-Bucket to bucket      N < T                             N > T, so O > T and the clear is
-                                                        not yet performed
-Bucket to stash       N ≤ T                             N > T, so O > T
-Stash to bucket       N < T                             N > T, so O ≥ T + 1, and a flop
-                                                        cleared in T + 1 still holds the
-                                                        entry when it is compared
-====================  ================================  ================================
+Every move copies before it clears, and a moved rule must match in every clock.
+Because the banks and the stash are sampled in different clocks, the engine
+must keep one rule: the old copy of a moved entry, in a bucket or in the stash,
+is cleared no earlier than the clock in which its new copy is performed. A bank
+write is performed in the clock in which the arbiter presents it to the bank. A
+stash write is performed in the clock in which its flop enable is asserted, and
+the flop shows the new value from the next clock.
 
-At the edges of the stash offset, a bucket to stash move with N = T shows
-the lookup both copies, because the stash flop holds the new copy in T + 1
-and the bucket clear cannot be performed before T + 1. A stash to bucket
-move with N = O = T + 1 shows it the old stash copy only. The third row is
-where the rule matters: if the stash were cleared one clock before the new
-bucket copy is performed (O = T, N = T + 1), this lookup would miss the rule.
+Take a bank write performed in clock c and a stash write in clock d, and a
+lookup that accesses the banks in clock t. No lookup accesses the banks in
+clock c, because the write holds the slot. The lookup sees the bank write if
+t > c and the stash write if d <= t.
 
-The engine moves entries only between buckets. A rule enters a stash only
-as a new rule, live in the inactive version, and leaves it only through a
-stage delete and the cleanup after a commit. The second and third rows are
-therefore not exercised today, and they hold for any later engine that moves
-entries through the stash under the same rule. In a bucket to bucket move the
-old copy is overwritten at least three clocks after the new copy is
-performed, because the next step re-reads its buckets first.
+========================  ==================================  =============================================
+Move                      Rule                                Lookups that find the rule
+========================  ==================================  =============================================
+stash to bucket           stash cleared in d >= c             t < c in the stash (not yet cleared, d > t),
+                                                              t > c in the bucket
+bucket to stash           bucket cleared in c >= d            t < c in the old bucket, t > c in the stash
+                                                              (d <= c < t)
+bucket to bucket          second write after the first        both copies are read in the same clock
+========================  ==================================  =============================================
+
+For example, the engine writes rule R into a bucket in clock 100 and clears
+its stash entry with the enable asserted in clock 100. A lookup that reads the
+banks in clock 99 compares the stash as it stands in clock 100, which still
+holds R, and a lookup that reads them in clock 101 finds R in the bucket. Had
+the engine cleared the stash in clock 99, the lookup that read the banks in
+clock 99 would have found R in neither place. The probe's unit test breaks
+the rule by one clock in both directions to pin down the sampling clock.
+
+At the edges of the stash offset, a bucket to stash move with the stash
+write in d = t shows that lookup both copies, because the bucket clear cannot
+be performed before t + 1. A stash to bucket move with d = c = t + 1 shows it
+the old stash copy only.
+
+The engine itself moves entries only between buckets. A rule enters a stash
+only as a new rule, live in the inactive version, and leaves it only through
+a stage delete and the cleanup after a commit, so the first two rows hold for
+any later engine that moves entries through the stash but are not exercised
+today. In a bucket to bucket move the old copy is overwritten at least three
+clocks after the new copy is performed, because the next step of the path
+re-reads its buckets first. The engine's unit test looks for every rule of
+the active version in every clock in which a lookup could take the banks, in
+the banks as written before that clock and in the stash of the next clock.
 
 Reset and initialization
 ------------------------
