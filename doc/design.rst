@@ -237,6 +237,68 @@ any hit. Across tuples the larger priority wins and a tie goes to the lower
 tuple index. Groups of four tuples are reduced in cycle 3 and the groups in
 cycle 4, and a delay line carries the result to cycle 35.
 
+The engine runs one stage command at a time and has one port per way. Each
+port holds one request (address, write flag, tuple) until its grant, and
+registers the bucket it reads in the clock after the grant. That register is
+the only copy of a bucket in the engine. One tuple mux per way feeds it, and
+every consumer (the duplicate compare, the path search, the writes and the
+cleanup) works from the register. A write is always formed from the bucket
+read back just before it, with one entry replaced or some live bits changed,
+so the write data is logic on the register and not a second register. Both
+stay unchanged until the grant.
+
+An add masks its key on acceptance. In the next clock the two hash units
+give the home buckets and both reads are issued. While they are out, the
+tuple's stash turns once as a ring. In each clock the entry at its head is
+compared with the key and the ring moves on by one entry, so after four
+clocks every entry has been compared and the ring is back where it started.
+The probe compares every stash entry wherever it sits, so the turning is
+never seen by a lookup, and the engine needs one compare and one tuple mux
+of one entry instead of four. When both buckets are back, a match live in
+the inactive version in a bucket or the stash answers duplicate. Otherwise
+the rule is written into a free slot, in the bucket with more free slots.
+A delete clears the inactive live bit of the matching entry in its bucket,
+or turns the stash until the entry is at the head and clears it there. A stage command completes in the clock after its last write
+is granted, and the grant is the clock in which the write is performed, so
+an acl_commit queued behind it never flips the version over a write that is
+still waiting for a slot.
+
+When both home buckets are full, we search a cuckoo path. It starts in a
+random home bucket (node 0) and evicts a random slot. The hash unit of the
+other way turns the victim's key into its alternate bucket, which becomes
+the next node and is read. The alternate must not already be a node of the
+path in that way, nor the other home bucket. If it is, the other slot gets
+one try, and after that the search gives up. The search stops at the first
+node with a free slot, or gives up when node 8 is full, which bounds a path
+at 8 moves. The path is kept as one address and one slot per node and
+nothing else. A search that gives up changes nothing in the banks. The stash
+then turns until a free entry is at its head and takes the rule there, or the
+answer is table full when the scan found no free entry.
+
+The path is executed from the free end back. Step j re-reads node j and node
+j-1, which are in different ways, so both reads run in parallel. Node j is
+then written with the entry of node j-1 in the slot that was free or evicted,
+and the next step starts only after that write is granted. Node 0 finally
+takes the new rule. For example, with nodes 0 (way 1), 1 (way 0) and 2 (way
+1), where node 2 has a free slot, the engine reads nodes 2 and 1, writes node
+2, reads nodes 1 and 0, writes node 1, reads node 0 and writes it. Each hash
+unit serves both the home bucket of its way (in decode) and the alternate
+bucket of a victim leaving the other way (in the search), because the two
+are never needed in the same clock.
+
+acl_commit flips the version in one clock and completes. Cleanup waits
+``ACL_DRAIN_CLOCKS`` + 2 clocks, so that the last lookup of the old version
+has passed its compares, and copies the active live bit into the inactive
+one. The stash of every tuple is cleaned in one clock. The buckets come from
+a list of the buckets written since the previous commit, which ``brl_acl_clean``
+keeps in a RAM of 2,048 entries ({way, tuple, address}). Every stage write
+adds one entry in the clock it is performed. Cleanup then reads each listed
+bucket once and writes it back only if its inactive bits differ. A bucket
+written twice in one batch is listed twice, and the second visit finds it
+clean and writes nothing. A batch with more than 2,048 stage writes stops
+filling the list, and cleanup then sweeps both ways of every bucket of the
+tuples the batch touched. The next ACL command waits until cleanup ends.
+
 Moves and the clearing rule
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -270,6 +332,21 @@ holds R, and a lookup that reads them in clock 101 finds R in the bucket. Had
 the engine cleared the stash in clock 99, the lookup that read the banks in
 clock 99 would have found R in neither place. The probe's unit test breaks
 the rule by one clock in both directions to pin down the sampling clock.
+
+At the edges of the stash offset, a bucket to stash move with the stash
+write in d = t shows that lookup both copies, because the bucket clear cannot
+be performed before t + 1. A stash to bucket move with d = c = t + 1 shows it
+the old stash copy only.
+
+The engine itself moves entries only between buckets. A rule enters a stash
+only as a new rule, live in the inactive version, and leaves it only through
+a stage delete and the cleanup after a commit, so the first two rows hold for
+any later engine that moves entries through the stash but are not exercised
+today. In a bucket to bucket move the old copy is overwritten at least three
+clocks after the new copy is performed, because the next step of the path
+re-reads its buckets first. The engine's unit test looks for every rule of
+the active version in every clock in which a lookup could take the banks, in
+the banks as written before that clock and in the stash of the next clock.
 
 Reset and initialization
 ------------------------
