@@ -95,17 +95,11 @@ module brl_lpm_level
     end
   end
 
+  // No enables here, because the valid flags qualify every use
   always_ff @(posedge clk) begin
-    if (access_valid) begin
-      read_ptr_q <= access_ptr;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (read_valid_q) begin
-      node_ptr_q  <= read_ptr_q;
-      node_word_q <= ram_rdata;
-    end
+    read_ptr_q  <= access_ptr;
+    node_ptr_q  <= read_ptr_q;
+    node_word_q <= ram_rdata;
   end
 
   assign node_valid = node_valid_q;

@@ -75,78 +75,72 @@ module brl_lpm_pipe
     best_t              best;
   } carry_t;
 
-  logic         [ HOST_WAYS-1:0][     HOST_AW-1:0] host_addr_d;
-  logic                                            host_lookup_d;
-  logic                                            host_walk_d;
-  logic         [       LEN_W:0]                   walk_levels;
-  carry_t                                          carry_d;
-  logic                                            root_enable;
-  logic                                            root_write;
-  logic         [   ROOT_AW-1:0]                   root_addr;
-  root_entry_t                                     root_rdata;
+  logic        [ HOST_WAYS-1:0][     HOST_AW-1:0] host_addr_d;
+  logic                                           host_lookup_d;
+  logic                                           host_walk_d;
+  logic        [       LEN_W:0]                   walk_levels;
+  carry_t                                         carry_d;
+  logic                                           root_enable;
+  logic                                           root_write;
+  logic        [   ROOT_AW-1:0]                   root_addr;
+  root_entry_t                                    root_rdata;
 
   // Cycle 1
-  logic                                            lookup_s1;
-  logic                                            walk_s1;
-  logic                                            root_read_s1;
-  logic                                            host_lookup_s1;
-  logic                                            host_walk_s1;
-  logic         [ HOST_WAYS-1:0][     HOST_AW-1:0] host_addr_s1;
-  logic         [     VRF_W-1:0]                   vrf_s1;
-  logic         [    ADDR_W-1:0]                   dst_s1;
-  carry_t                                          carry_s1;
+  logic                                           lookup_s1;
+  logic                                           walk_s1;
+  logic                                           root_read_s1;
+  logic                                           host_lookup_s1;
+  logic                                           host_walk_s1;
+  logic        [ HOST_WAYS-1:0][     HOST_AW-1:0] host_addr_s1;
+  logic        [     VRF_W-1:0]                   vrf_s1;
+  logic        [    ADDR_W-1:0]                   dst_s1;
+  carry_t                                         carry_s1;
 
   // Cycle 2
-  logic                                            lookup_s2;
-  logic                                            walk_s2;
-  logic                                            root_read_s2;
-  logic                                            host_lookup_s2;
-  logic                                            host_walk_s2;
-  logic         [ HOST_WAYS-1:0][     HOST_AW-1:0] host_addr_s2;
-  logic         [     VRF_W-1:0]                   vrf_s2;
-  logic         [    ADDR_W-1:0]                   dst_s2;
-  carry_t                                          carry_s2;
-  root_entry_t                                     root_s2;
-  carry_t                                          root_carry_s2;
+  logic                                           lookup_s2;
+  logic                                           walk_s2;
+  logic                                           root_read_s2;
+  logic                                           host_lookup_s2;
+  logic                                           host_walk_s2;
+  logic        [ HOST_WAYS-1:0][     HOST_AW-1:0] host_addr_s2;
+  logic        [     VRF_W-1:0]                   vrf_s2;
+  logic        [    ADDR_W-1:0]                   dst_s2;
+  carry_t                                         carry_s2;
+  root_entry_t                                    root_s2;
+  carry_t                                         root_carry_s2;
 
-  // Cycle 3
-  logic                                            host_lookup_s3;
-  logic                                            host_walk_s3;
-  logic         [ HOST_WAYS-1:0][     HOST_AW-1:0] host_addr_s3;
-  logic         [     VRF_W-1:0]                   host_vrf_s3;
-  logic         [    ADDR_W-1:0]                   host_dst_s3;
-  host_bucket_t [ HOST_WAYS-1:0]                   host_bucket_s3;
-  logic         [ HOST_WAYS-1:0][HOST_ENTRIES-1:0] host_match_s3;
-  logic                                            host_hit_s3;
-  logic         [      NH_W-1:0]                   host_nh_s3;
+  logic        [ HOST_WAYS-1:0][HOST_ENTRIES-1:0] host_match_s2;
+  logic        [      NH_W-1:0]                   host_nh_s2;
+  logic                                           host_hit_s2;
 
   // Levels
-  logic         [NUM_LEVELS-1:0]                   node_access_valid;
-  logic         [NUM_LEVELS-1:0][  NODE_PTR_W-1:0] node_access_ptr;
-  logic         [NUM_LEVELS-1:0]                   walk_node_seen;
-  walk_node_t   [NUM_LEVELS-1:0]                   walk_node_report;
+  logic        [NUM_LEVELS-1:0]                   node_access_valid;
+  logic        [NUM_LEVELS-1:0][  NODE_PTR_W-1:0] node_access_ptr;
+  logic        [NUM_LEVELS-1:0]                   walk_node_seen;
+  walk_node_t  [NUM_LEVELS-1:0]                   walk_node_report;
 
   // Cycle 34 and 35
-  logic                                            res_read_s34;
-  logic         [    RES_AW-1:0]                   res_addr_s34;
-  best_t                                           best_s34;
-  logic                                            lookup_s35;
-  logic                                            walk_s35;
-  logic         [     TAG_W-1:0]                   tag_s35;
-  logic                                            vrf_err_s35;
-  best_t                                           best_s35;
-  res_word_t                                       res_rdata;
-  logic                                            route_hit_s35;
-  logic         [      NH_W-1:0]                   route_nh_s35;
-  logic         [     LEN_W-1:0]                   route_len_s35;
+  logic                                           res_read_s34;
+  logic        [    RES_AW-1:0]                   res_addr_s34;
+  best_t                                          best_s34;
+  logic                                           lookup_s35;
+  logic                                           walk_s35;
+  logic        [     TAG_W-1:0]                   tag_s35;
+  logic                                           vrf_err_s35;
+  best_t                                          best_s35;
+  logic        [           1:0]                   res_lane_s35;
+  res_word_t                                      res_rdata;
+  logic                                           route_hit_s35;
+  logic        [      NH_W-1:0]                   route_nh_s35;
+  logic        [     LEN_W-1:0]                   route_len_s35;
 
-  logic                                            result_valid_q;
-  result_t                                         result_q;
-  logic                                            walk_done_q;
+  logic                                           result_valid_q;
+  result_t                                        result_q;
+  logic                                           walk_done_q;
 
   // verilator lint_off UNUSEDSIGNAL
   // The ACL fields of the intake slot belong to brl_acl_probe.
-  logic                                            intake_unused;
+  logic                                           intake_unused;
   // verilator lint_on UNUSEDSIGNAL
 
   assign intake_unused = ^{
@@ -227,18 +221,13 @@ module brl_lpm_pipe
     end
   end
 
+  // Data registers load in every clock and are qualified by the flags, which
+  // saves the enable mux on every bit.
   always_ff @(posedge clk) begin
-    if (key_pipe_intake.lookup || key_pipe_intake.walk) begin
-      vrf_s1   <= key_pipe_intake.req.vrf;
-      dst_s1   <= key_pipe_intake.req.dst;
-      carry_s1 <= carry_d;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (host_lookup_d || host_walk_d) begin
-      host_addr_s1 <= host_addr_d;
-    end
+    vrf_s1       <= key_pipe_intake.req.vrf;
+    dst_s1       <= key_pipe_intake.req.dst;
+    carry_s1     <= carry_d;
+    host_addr_s1 <= host_addr_d;
   end
 
   // Cycle 1: root word, host ways accessed
@@ -279,81 +268,49 @@ module brl_lpm_pipe
   end
 
   always_ff @(posedge clk) begin
-    if (lookup_s1 || walk_s1) begin
-      vrf_s2   <= vrf_s1;
-      dst_s2   <= dst_s1;
-      carry_s2 <= carry_s1;
-    end
+    vrf_s2       <= vrf_s1;
+    dst_s2       <= dst_s1;
+    carry_s2     <= carry_s1;
+    root_s2      <= root_rdata;
+    host_addr_s2 <= host_addr_s1;
   end
 
-  always_ff @(posedge clk) begin
-    if (root_read_s1) begin
-      root_s2 <= root_rdata;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (host_lookup_s1 || host_walk_s1) begin
-      host_addr_s2 <= host_addr_s1;
-    end
-  end
-
-  // Cycle 2: root decode, level 0 accessed, host buckets registered
-
-  always_comb begin
-    root_carry_s2 = carry_s2;
-    if (root_read_s2 && root_s2.def_valid) begin
-      root_carry_s2.best.kind  = BEST_DEFAULT;
-      root_carry_s2.best.value = BEST_W'(root_s2.def_nh);
-      root_carry_s2.best.len   = '0;
-    end
-  end
+  // Cycle 2: root decode, level 0 accessed, host compare
 
   assign pipe_lpmupd_walk_root_valid = walk_s2;
   assign pipe_lpmupd_walk_root       = root_s2;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      host_lookup_s3 <= 1'b0;
-      host_walk_s3   <= 1'b0;
-    end else begin
-      host_lookup_s3 <= host_lookup_s2;
-      host_walk_s3   <= host_walk_s2;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (host_lookup_s2 || host_walk_s2) begin
-      host_addr_s3   <= host_addr_s2;
-      host_vrf_s3    <= vrf_s2;
-      host_dst_s3    <= dst_s2;
-      host_bucket_s3 <= pipe_upd_host_rdata;
-    end
-  end
-
-  // Cycle 3: host compare
-
-  // The host ways are read only for IPv6 lookups, so an IPv4 address that
-  // aliases a host route never hits it.
+  // We compare the buckets straight off the way outputs and keep only the hit
   always_comb begin
-    host_nh_s3 = '0;
+    host_nh_s2 = '0;
     for (int way = 0; way < HOST_WAYS; way++) begin
       for (int entry = 0; entry < HOST_ENTRIES; entry++) begin
-        host_match_s3[way][entry] = host_bucket_s3[way][entry].valid &
-            (host_bucket_s3[way][entry].vrf == host_vrf_s3) &
-            (host_bucket_s3[way][entry].addr == host_dst_s3);
-        if (host_match_s3[way][entry]) begin
-          host_nh_s3 = host_nh_s3 | host_bucket_s3[way][entry].nh;
+        host_match_s2[way][entry] = pipe_upd_host_rdata[way][entry].valid &
+            (pipe_upd_host_rdata[way][entry].vrf == vrf_s2) &
+            (pipe_upd_host_rdata[way][entry].addr == dst_s2);
+        if (host_match_s2[way][entry]) begin
+          host_nh_s2 = host_nh_s2 | pipe_upd_host_rdata[way][entry].nh;
         end
       end
     end
   end
 
-  assign host_hit_s3 = host_lookup_s3 & |host_match_s3;
+  assign pipe_lpmupd_walk_host_valid = host_walk_s2;
+  assign pipe_lpmupd_walk_host.addr = host_addr_s2;
+  assign pipe_lpmupd_walk_host.bucket = pipe_upd_host_rdata;
 
-  assign pipe_lpmupd_walk_host_valid = host_walk_s3;
-  assign pipe_lpmupd_walk_host.addr = host_addr_s3;
-  assign pipe_lpmupd_walk_host.bucket = host_bucket_s3;
+  // The host ways are read only for IPv6 lookups, so an IPv4 address that
+  // aliases a host route never hits it. A host hit is final.
+  assign host_hit_s2 = host_lookup_s2 & |host_match_s2;
+
+  always_comb begin
+    root_carry_s2 = carry_s2;
+    if (host_hit_s2) begin
+      root_carry_s2.best = '{kind: BEST_HOST, value: BEST_W'(host_nh_s2), len: LEN_W'(ADDR_W)};
+    end else if (root_read_s2 && root_s2.def_valid) begin
+      root_carry_s2.best = '{kind: BEST_DEFAULT, value: BEST_W'(root_s2.def_nh), len: '0};
+    end
+  end
 
   // Levels 0 to 15: read in cycle 3 + 2L, search in cycle 4 + 2L
 
@@ -447,10 +404,8 @@ module brl_lpm_pipe
     end
 
     always_ff @(posedge clk) begin
-      if (lookup_enter || walk_enter) begin
-        carry_read_q   <= carry_enter;
-        nibbles_read_q <= nibbles_enter;
-      end
+      carry_read_q   <= carry_enter;
+      nibbles_read_q <= nibbles_enter;
     end
 
     // Search stage
@@ -464,27 +419,9 @@ module brl_lpm_pipe
       end
     end
 
-    if (level == 0) begin : g_host_fold
-      always_ff @(posedge clk) begin
-        if (lookup_read_q || walk_read_q) begin
-          carry_search_q   <= carry_read_q;
-          nibbles_search_q <= nibbles_read_q;
-          if (host_hit_s3) begin
-            carry_search_q.best <= '{
-                kind: BEST_HOST,
-                value: BEST_W'(host_nh_s3),
-                len: LEN_W'(ADDR_W)
-            };
-          end
-        end
-      end
-    end else begin : g_no_host
-      always_ff @(posedge clk) begin
-        if (lookup_read_q || walk_read_q) begin
-          carry_search_q   <= carry_read_q;
-          nibbles_search_q <= nibbles_read_q;
-        end
-      end
+    always_ff @(posedge clk) begin
+      carry_search_q   <= carry_read_q;
+      nibbles_search_q <= nibbles_read_q;
     end
 
     // Keep the longer match
@@ -544,20 +481,20 @@ module brl_lpm_pipe
   end
 
   always_ff @(posedge clk) begin
-    if (g_level[NUM_LEVELS-1].lookup_search_q) begin
-      tag_s35     <= g_level[NUM_LEVELS-1].carry_search_q.tag;
-      vrf_err_s35 <= g_level[NUM_LEVELS-1].carry_search_q.vrf_err;
-      best_s35    <= best_s34;
-    end
+    tag_s35     <= g_level[NUM_LEVELS-1].carry_search_q.tag;
+    vrf_err_s35 <= g_level[NUM_LEVELS-1].carry_search_q.vrf_err;
+    best_s35    <= best_s34;
   end
 
   // Cycle 35: lane select and merge
+
+  assign res_lane_s35 = best_s35.value[1:0];
 
   always_comb begin
     route_hit_s35 = 1'b1;
     route_len_s35 = best_s35.len;
     unique case (best_s35.kind)
-      BEST_SLOT: route_nh_s35 = res_rdata[best_s35.value[1:0]];
+      BEST_SLOT: route_nh_s35 = res_rdata[res_lane_s35];
       BEST_DEFAULT, BEST_HOST: route_nh_s35 = best_s35.value[NH_W-1:0];
       default: begin
         route_hit_s35 = 1'b0;
@@ -578,16 +515,14 @@ module brl_lpm_pipe
   end
 
   always_ff @(posedge clk) begin
-    if (lookup_s35) begin
-      result_q.tag       <= tag_s35;
-      result_q.route_hit <= route_hit_s35;
-      result_q.nh        <= route_nh_s35;
-      result_q.len       <= route_len_s35;
-      result_q.acl_hit   <= probe_pipe_result.acl_hit;
-      result_q.rule      <= probe_pipe_result.rule;
-      result_q.action    <= probe_pipe_result.action;
-      result_q.error     <= vrf_err_s35;
-    end
+    result_q.tag       <= tag_s35;
+    result_q.route_hit <= route_hit_s35;
+    result_q.nh        <= route_nh_s35;
+    result_q.len       <= route_len_s35;
+    result_q.acl_hit   <= probe_pipe_result.acl_hit;
+    result_q.rule      <= probe_pipe_result.rule;
+    result_q.action    <= probe_pipe_result.action;
+    result_q.error     <= vrf_err_s35;
   end
 
   assign pipe_key_result_valid = result_valid_q;

@@ -27,7 +27,8 @@ module brl_lpm_pipe_chk
     input logic                                        pipe_lpmupd_walk_done,
     input logic       [NUM_LEVELS-1:0]                 walk_node_seen,
     input logic       [NUM_LEVELS-1:0][NODE_PTR_W-1:0] node_access_ptr,
-    input logic                                        host_hit_s3,
+    input logic                                        host_hit_s2,
+    input logic       [           1:0]                 res_lane_s35,
 
     input logic    pipe_key_result_valid,
     input result_t pipe_key_result
@@ -139,7 +140,7 @@ module brl_lpm_pipe_chk
 
   // Host hits
   host_hit_only_v6 :
-  assert property (host_hit_s3 |-> v6_lookup_age[STG_HOST_ACC+2]);
+  assert property (host_hit_s2 |-> v6_lookup_age[STG_HOST_ACC+1]);
 
   // Walk reports
   walk_node_single :
@@ -149,7 +150,7 @@ module brl_lpm_pipe_chk
   walk_root_timing :
   assert property (pipe_lpmupd_walk_root_valid == walk_age[STG_LVL0_ACC]);
   walk_host_timing :
-  assert property (pipe_lpmupd_walk_host_valid == host_walk_age[STG_HOST_ACC+2]);
+  assert property (pipe_lpmupd_walk_host_valid == host_walk_age[STG_HOST_ACC+1]);
   walk_done_timing :
   assert property (pipe_lpmupd_walk_done == walk_age[PIPE_DEPTH]);
 
@@ -163,6 +164,25 @@ module brl_lpm_pipe_chk
       pipe_key_result.nh == '0 && pipe_key_result.len == '0);
   result_error_misses :
   assert property (pipe_key_result_valid && pipe_key_result.error |-> !pipe_key_result.route_hit);
+
+
+  // Coverage
+  logic res_read_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      res_read_q <= 1'b0;
+    end else begin
+      res_read_q <= pipe_arb_res_use;
+    end
+  end
+
+  cov_host_hit_v6 :
+  cover property (host_hit_s2);
+  cov_walk_host :
+  cover property (pipe_lpmupd_walk_host_valid);
+  cov_res_lane_3 :
+  cover property (res_read_q && res_lane_s35 == 2'd3);
 
 endmodule
 

@@ -659,7 +659,7 @@ package tb_pipe_pkg;
             host.addr[way]   = host_hash(entry.req.vrf, entry.req.dst, 1'(way));
             host.bucket[way] = host_image[way][int'(host.addr[way])];
           end
-          expect_walk_host[start+STG_HOST_ACC+2] = host;
+          expect_walk_host[start+STG_HOST_ACC+1] = host;
         end else begin
           bit present;
           int ptr;
