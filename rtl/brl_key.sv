@@ -56,6 +56,7 @@ module brl_key
   logic                       result_fifo_push;
   logic                       result_fifo_pop;
   result_t                    result_fifo_head;
+  logic                       result_fifo_head_valid;
   logic                       result_fifo_empty;
   // verilator lint_off UNUSEDSIGNAL
   // Only the bound checker reads the FIFO occupancy and full flag.
@@ -102,13 +103,12 @@ module brl_key
     end
   end
 
+  // The intake fields load in every clock, and the two flags qualify them
   always_ff @(posedge clk) begin
-    if (lookup_accept || walk_accept) begin
-      intake_req_q      <= intake_d.req;
-      intake_version_q  <= intake_d.version;
-      intake_vrf_err_q  <= intake_d.vrf_err;
-      intake_walk_len_q <= intake_d.walk_len;
-    end
+    intake_req_q      <= intake_d.req;
+    intake_version_q  <= intake_d.version;
+    intake_vrf_err_q  <= intake_d.vrf_err;
+    intake_walk_len_q <= intake_d.walk_len;
   end
 
   always_comb begin
@@ -140,26 +140,28 @@ module brl_key
     end
   end
 
-  // Result FIFO with bypass
+  // Result FIFO with bypass. A result waits in the FIFO whenever an older one
+  // is still inside, even if the FIFO has no head to show yet.
   assign result_fifo_push = pipe_key_result_valid & ~(result_fifo_empty & res_ready);
-  assign result_fifo_pop  = ~result_fifo_empty & res_ready;
+  assign result_fifo_pop  = result_fifo_head_valid & res_ready;
 
-  brl_fifo #(
+  brl_key_fifo #(
       .WIDTH($bits(result_t)),
       .DEPTH(RESULT_FIFO_DEPTH)
   ) u_result_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (result_fifo_push),
-      .push_data(pipe_key_result),
-      .pop      (result_fifo_pop),
-      .pop_data (result_fifo_head),
-      .empty    (result_fifo_empty),
-      .full     (result_fifo_full),
-      .count    (result_fifo_count)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (result_fifo_push),
+      .push_data (pipe_key_result),
+      .pop       (result_fifo_pop),
+      .pop_data  (result_fifo_head),
+      .head_valid(result_fifo_head_valid),
+      .empty     (result_fifo_empty),
+      .full      (result_fifo_full),
+      .count     (result_fifo_count)
   );
 
-  assign res_valid  = ~result_fifo_empty | pipe_key_result_valid;
-  assign res_result = result_fifo_empty ? pipe_key_result : result_fifo_head;
+  assign res_valid  = result_fifo_head_valid | (result_fifo_empty & pipe_key_result_valid);
+  assign res_result = result_fifo_head_valid ? result_fifo_head : pipe_key_result;
 
 endmodule

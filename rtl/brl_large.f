@@ -4,6 +4,7 @@ rtl/brl_rst_sync.sv
 rtl/brl_ram_1rw.sv
 rtl/brl_ram_lanes.sv
 rtl/brl_fifo.sv
+rtl/brl_key_fifo.sv
 rtl/brl_key.sv
 rtl/brl_slot_arb.sv
 rtl/brl_lpm_level.sv

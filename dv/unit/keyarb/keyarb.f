@@ -4,9 +4,12 @@
 -Wno-UNUSEDPARAM
 rtl/brl_pkg.sv
 rtl/brl_fifo.sv
+rtl/brl_ram_1rw.sv
+rtl/brl_key_fifo.sv
 rtl/brl_key.sv
 rtl/brl_slot_arb.sv
 dv/sva/brl_fifo_chk.sv
+dv/sva/brl_key_fifo_chk.sv
 dv/sva/brl_key_chk.sv
 dv/sva/brl_slot_arb_chk.sv
 dv/unit/keyarb/tb_keyarb.sv
