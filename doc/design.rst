@@ -23,13 +23,15 @@ Cycle                     Route path
 1                         root word registered, host hash of {VRF, dst} registered
 1                         host ways accessed (IPv6 lookups and /128 walks only)
 2                         root decode, the /0 becomes the first best match,
-                          level-0 bank accessed with the root's node pointer
+                          host buckets compared straight off the way outputs
+                          (a host hit is the final best match), level-0 bank
+                          accessed with the root's node pointer
 3 + 2L                    level L word registered (L = 0..15)
 4 + 2L                    level L search: longest of the four candidate lengths,
                           result slot and child address, level L+1 accessed
 34                        result bank accessed with the best slot
-35                        result lane selected, host hit overrides the trie,
-                          merged with the ACL result, result register loaded
+35                        result lane selected, merged with the ACL result,
+                          result register loaded
 36                        result presented to ``brl_key``
 ========================  =======================================================
 
@@ -111,7 +113,7 @@ result and takes no credit, and the ACL banks do not see it.
 The pipe reports what a walk reads: the root entry in cycle 2
 (``pipe_lpmupd_walk_root``), every node word with its level and address in
 cycle 4 + 2L (``pipe_lpmupd_walk_node``), both host buckets with their
-addresses in cycle 3 (``pipe_lpmupd_walk_host``), and ``pipe_lpmupd_walk_done``
+addresses in cycle 2 (``pipe_lpmupd_walk_host``), and ``pipe_lpmupd_walk_done``
 in cycle 36. ``brl_lpm_upd`` keeps at most one walk in flight.
 
 Route engine and allocator

@@ -384,7 +384,21 @@ Address    Name               Type   Contents
 ``0x100``  ``FREE_WORDS[n]``  RO     Free words of node bank n at
                                      ``0x100 + 4n`` (n = 0 to 15), free slots of
                                      the result bank at ``0x140``
+``0x180``  ``LARGEST_CLASS``  RO     Longest run of free granules in any one
+           ``[n]``                   page of bank n (0 to 32, 0 when the bank
+                                     has none free), at ``0x180 + 4n`` with the
+                                     same n as ``FREE_WORDS``
 =========  =================  =====  ===========================================
+
+Every bank is cut into pages of 32 granules (node words, or result slots), and
+an array never crosses a page. ``FREE_WORDS`` counts every free granule, while
+``LARGEST_CLASS`` gives the largest array the bank can take right now. The two
+differ when free space is scattered. A bank with ``FREE_WORDS`` at 1,000 and
+``LARGEST_CLASS`` at 1 holds only single free granules, so a route add that
+needs a new array of two or more granules in that bank can answer table full
+although the bank is far from full. Software that sees table full should read
+both registers of the banks on the prefix's path before it concludes that the
+table is at capacity.
 
 A C header with these addresses and fields is in ``include/brl_regs.h``.
 

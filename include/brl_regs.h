@@ -27,7 +27,11 @@
 #define BRL_REG_ACL_V1        0x060u
 #define BRL_REG_LAST_ERROR    0x064u
 #define BRL_REG_FREE_WORDS(n) (0x100u + 4u * (uint32_t)(n))
+#define BRL_REG_LARGEST_CLASS(n) (0x180u + 4u * (uint32_t)(n))
+/* Bank index n of FREE_WORDS and LARGEST_CLASS for the result bank */
 #define BRL_FREE_WORDS_RESULT 16u
+/* LARGEST_CLASS reads 0 to this, the granules of one page */
+#define BRL_PAGE_GRANULES     32u
 
 /* Completion counter of a status, e.g. BRL_REG_CPL(BRL_STATUS_DUPLICATE) */
 #define BRL_REG_CPL(status)   (BRL_REG_CPL_OK + 4u * (uint32_t)(status))

@@ -69,13 +69,16 @@ module brl_cmd
     input lpm_stats_t        lpmupd_cmd_stats,
     input acl_stats_t        aclupd_cmd_stats,
     input alloc_free_words_t alloc_cmd_free_words,
+    input alloc_class_t      alloc_cmd_largest_class,
 
     output logic [ACTION_W-1:0] cmd_default_action
 );
 
-  localparam int ROUTE_QUEUE_DEPTH = 4;
-  localparam int ACL_QUEUE_DEPTH = 4;
-  localparam int ORDER_DEPTH = 16;
+  // Each engine takes a command only when idle, so one waiting command per
+  // engine, plus the packet being framed, keeps both engines busy.
+  localparam int ROUTE_QUEUE_DEPTH = 1;
+  localparam int ACL_QUEUE_DEPTH = 1;
+  localparam int ORDER_DEPTH = 4;
   localparam int CPL_DEPTH = 2;
   localparam int BEAT_W = 3;
   localparam int ORDER_CW = $clog2(ORDER_DEPTH + 1);
@@ -109,6 +112,7 @@ module brl_cmd
   localparam logic [REG_AW-1:0] REG_ACL_V1 = 10'h018;
   localparam logic [REG_AW-1:0] REG_LAST_ERROR = 10'h019;
   localparam logic [REG_AW-1:0] REG_FREE_WORDS = 10'h040;
+  localparam logic [REG_AW-1:0] REG_LARGEST_CLASS = 10'h060;
 
   localparam logic [31:0] ID_VALUE = 32'h4252_4C4D;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
@@ -707,6 +711,9 @@ module brl_cmd
         for (int n = 0; n < ALLOC_BANKS; n++) begin
           if (ar_word_q == REG_FREE_WORDS + REG_AW'(n)) begin
             read_data = 32'(alloc_cmd_free_words[n]);
+          end
+          if (ar_word_q == REG_LARGEST_CLASS + REG_AW'(n)) begin
+            read_data = 32'(alloc_cmd_largest_class[n]);
           end
         end
       end

@@ -25,6 +25,7 @@ module tb_cmd;
   localparam bit [11:0] ADDR_ACL_V1 = 12'h060;
   localparam bit [11:0] ADDR_LAST_ERROR = 12'h064;
   localparam bit [11:0] ADDR_FREE_WORDS = 12'h100;
+  localparam bit [11:0] ADDR_LARGEST_CLASS = 12'h180;
   localparam bit [1:0] OKAY = 2'b00;
   localparam bit [1:0] SLVERR = 2'b10;
 
@@ -127,6 +128,7 @@ module tb_cmd;
   lpm_stats_t                       lpmupd_cmd_stats;
   acl_stats_t                       aclupd_cmd_stats;
   alloc_free_words_t                alloc_cmd_free_words;
+  alloc_class_t                     alloc_cmd_largest_class;
   logic              [ACTION_W-1:0] cmd_default_action;
 
   // Stimulus settings
@@ -139,15 +141,15 @@ module tb_cmd;
   bit                               strobes_on;
 
   // Scoreboard
-  expect_t                          expect_q               [$];
-  route_cmd_t                       route_expect_q         [$];
-  acl_cmd_t                         acl_expect_q           [$];
-  status_e                          route_status_q         [$];
-  status_e                          acl_status_q           [$];
-  route_cmd_t                       route_engine_q         [$];
-  acl_cmd_t                         acl_engine_q           [$];
-  int                               cpl_count              [5];
-  int                               cpl_total              [5];
+  expect_t                          expect_q                [$];
+  route_cmd_t                       route_expect_q          [$];
+  acl_cmd_t                         acl_expect_q            [$];
+  status_e                          route_status_q          [$];
+  status_e                          acl_status_q            [$];
+  route_cmd_t                       route_engine_q          [$];
+  acl_cmd_t                         acl_engine_q            [$];
+  int                               cpl_count               [5];
+  int                               cpl_total               [5];
   int                               malformed_count;
   int                               lookup_count;
   int                               walk_count;
@@ -161,57 +163,58 @@ module tb_cmd;
   logic                             init_done_q;
 
   brl_cmd u_dut (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .cmd_tvalid            (cmd_tvalid),
-      .cmd_tready            (cmd_tready),
-      .cmd_tdata             (cmd_tdata),
-      .cmd_tlast             (cmd_tlast),
-      .cpl_tvalid            (cpl_tvalid),
-      .cpl_tready            (cpl_tready),
-      .cpl_tdata             (cpl_tdata),
-      .cpl_tlast             (cpl_tlast),
-      .axil_awvalid          (axil_awvalid),
-      .axil_awready          (axil_awready),
-      .axil_awaddr           (axil_awaddr),
-      .axil_wvalid           (axil_wvalid),
-      .axil_wready           (axil_wready),
-      .axil_wdata            (axil_wdata),
-      .axil_wstrb            (axil_wstrb),
-      .axil_bvalid           (axil_bvalid),
-      .axil_bready           (axil_bready),
-      .axil_bresp            (axil_bresp),
-      .axil_arvalid          (axil_arvalid),
-      .axil_arready          (axil_arready),
-      .axil_araddr           (axil_araddr),
-      .axil_rvalid           (axil_rvalid),
-      .axil_rready           (axil_rready),
-      .axil_rdata            (axil_rdata),
-      .axil_rresp            (axil_rresp),
-      .cmd_lpmupd_valid      (cmd_lpmupd_valid),
-      .cmd_lpmupd_cmd        (cmd_lpmupd_cmd),
-      .lpmupd_cmd_ready      (lpmupd_cmd_ready),
-      .lpmupd_cmd_done_valid (lpmupd_cmd_done_valid),
-      .lpmupd_cmd_done_status(lpmupd_cmd_done_status),
-      .cmd_lpmupd_done_ready (cmd_lpmupd_done_ready),
-      .cmd_aclupd_valid      (cmd_aclupd_valid),
-      .cmd_aclupd_cmd        (cmd_aclupd_cmd),
-      .aclupd_cmd_ready      (aclupd_cmd_ready),
-      .aclupd_cmd_done_valid (aclupd_cmd_done_valid),
-      .aclupd_cmd_done_status(aclupd_cmd_done_status),
-      .cmd_aclupd_done_ready (cmd_aclupd_done_ready),
-      .init_done             (init_done),
-      .key_cmd_lookup_strobe (key_cmd_lookup_strobe),
-      .key_cmd_walk_strobe   (key_cmd_walk_strobe),
-      .arb_cmd_bubble_strobe (arb_cmd_bubble_strobe),
-      .lpmupd_busy           (lpmupd_busy),
-      .aclupd_busy           (aclupd_busy),
-      .aclupd_cleanup        (aclupd_cleanup),
-      .aclupd_version        (aclupd_version),
-      .lpmupd_cmd_stats      (lpmupd_cmd_stats),
-      .aclupd_cmd_stats      (aclupd_cmd_stats),
-      .alloc_cmd_free_words  (alloc_cmd_free_words),
-      .cmd_default_action    (cmd_default_action)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .cmd_tvalid             (cmd_tvalid),
+      .cmd_tready             (cmd_tready),
+      .cmd_tdata              (cmd_tdata),
+      .cmd_tlast              (cmd_tlast),
+      .cpl_tvalid             (cpl_tvalid),
+      .cpl_tready             (cpl_tready),
+      .cpl_tdata              (cpl_tdata),
+      .cpl_tlast              (cpl_tlast),
+      .axil_awvalid           (axil_awvalid),
+      .axil_awready           (axil_awready),
+      .axil_awaddr            (axil_awaddr),
+      .axil_wvalid            (axil_wvalid),
+      .axil_wready            (axil_wready),
+      .axil_wdata             (axil_wdata),
+      .axil_wstrb             (axil_wstrb),
+      .axil_bvalid            (axil_bvalid),
+      .axil_bready            (axil_bready),
+      .axil_bresp             (axil_bresp),
+      .axil_arvalid           (axil_arvalid),
+      .axil_arready           (axil_arready),
+      .axil_araddr            (axil_araddr),
+      .axil_rvalid            (axil_rvalid),
+      .axil_rready            (axil_rready),
+      .axil_rdata             (axil_rdata),
+      .axil_rresp             (axil_rresp),
+      .cmd_lpmupd_valid       (cmd_lpmupd_valid),
+      .cmd_lpmupd_cmd         (cmd_lpmupd_cmd),
+      .lpmupd_cmd_ready       (lpmupd_cmd_ready),
+      .lpmupd_cmd_done_valid  (lpmupd_cmd_done_valid),
+      .lpmupd_cmd_done_status (lpmupd_cmd_done_status),
+      .cmd_lpmupd_done_ready  (cmd_lpmupd_done_ready),
+      .cmd_aclupd_valid       (cmd_aclupd_valid),
+      .cmd_aclupd_cmd         (cmd_aclupd_cmd),
+      .aclupd_cmd_ready       (aclupd_cmd_ready),
+      .aclupd_cmd_done_valid  (aclupd_cmd_done_valid),
+      .aclupd_cmd_done_status (aclupd_cmd_done_status),
+      .cmd_aclupd_done_ready  (cmd_aclupd_done_ready),
+      .init_done              (init_done),
+      .key_cmd_lookup_strobe  (key_cmd_lookup_strobe),
+      .key_cmd_walk_strobe    (key_cmd_walk_strobe),
+      .arb_cmd_bubble_strobe  (arb_cmd_bubble_strobe),
+      .lpmupd_busy            (lpmupd_busy),
+      .aclupd_busy            (aclupd_busy),
+      .aclupd_cleanup         (aclupd_cleanup),
+      .aclupd_version         (aclupd_version),
+      .lpmupd_cmd_stats       (lpmupd_cmd_stats),
+      .aclupd_cmd_stats       (aclupd_cmd_stats),
+      .alloc_cmd_free_words   (alloc_cmd_free_words),
+      .alloc_cmd_largest_class(alloc_cmd_largest_class),
+      .cmd_default_action     (cmd_default_action)
   );
 
   initial clk = 1'b0;
@@ -909,7 +912,10 @@ module tb_cmd;
     // Occupancy
     lpmupd_cmd_stats = $bits(lpm_stats_t)'({$urandom(), $urandom(), $urandom()});
     aclupd_cmd_stats = $bits(acl_stats_t)'({$urandom(), $urandom()});
-    for (int n = 0; n < ALLOC_BANKS; n++) alloc_cmd_free_words[n] = COUNT_W'($urandom());
+    for (int n = 0; n < ALLOC_BANKS; n++) begin
+      alloc_cmd_free_words[n] = COUNT_W'($urandom());
+      alloc_cmd_largest_class[n] = CLASS_W'($urandom_range(0, PAGE_GRANULES));
+    end
     @(negedge clk);
     expect_read(ADDR_ROUTES_V4, 32'(lpmupd_cmd_stats.routes_v4));
     expect_read(ADDR_ROUTES_V6, 32'(lpmupd_cmd_stats.routes_v6));
@@ -918,7 +924,9 @@ module tb_cmd;
     expect_read(ADDR_ACL_V1, 32'(aclupd_cmd_stats.entries_v1));
     for (int n = 0; n < ALLOC_BANKS; n++) begin
       expect_read(ADDR_FREE_WORDS + 12'(4 * n), 32'(alloc_cmd_free_words[n]));
+      expect_read(ADDR_LARGEST_CLASS + 12'(4 * n), 32'(alloc_cmd_largest_class[n]));
     end
+    expect_read(ADDR_LARGEST_CLASS + 12'(4 * ALLOC_BANKS), 32'h0);
 
     // CONTROL and wstrb
     expect_write(ADDR_CONTROL, 32'h0000_0005, 4'hF, OKAY);
@@ -1200,6 +1208,7 @@ module tb_cmd;
     lpmupd_cmd_stats = '0;
     aclupd_cmd_stats = '0;
     alloc_cmd_free_words = '0;
+    alloc_cmd_largest_class = '0;
     strobes_on = 1'b0;
     tready_low_run = 0;
     tready_low_max = 0;
