@@ -18,7 +18,7 @@ SIM_FLAGS := --assert -Wall -Wno-fatal --x-assign unique --x-initial unique -O2 
 TOP_TESTS ?= $(shell cat dv/tests/ci_tests.txt 2>/dev/null)
 UNIT_TESTS ?= $(shell cat dv/unit/ci_units.txt 2>/dev/null)
 
-.PHONY: all lint test elab synth pnr perf mutants clean
+.PHONY: all lint test elab synth pnr perf mutants formal clean
 
 all: lint test elab
 
@@ -60,6 +60,28 @@ elab:
 	    { echo "elab: $$b failed, see build/$$b/elab.log"; exit 1; }; \
 	  echo "elab: $$b clean"; \
 	done
+
+# SymbiYosys proofs at small sizes, run in parallel. A proof that fails, times
+# out or cannot start fails the target.
+FORMAL_PROOFS ?= brl_key brl_slot_arb brl_cmd
+FORMAL_TIMEOUT ?= 600
+
+formal:
+	@command -v sby >/dev/null || { echo "formal: sby not found"; exit 1; }
+	@mkdir -p build/formal
+	@for p in $(FORMAL_PROOFS); do \
+	  ( cd dv/formal && timeout $(FORMAL_TIMEOUT) sby -f -d ../../build/formal/$$p $$p.sby \
+	    >../../build/formal/$$p.log 2>&1; echo $$? >../../build/formal/$$p.rc ) & \
+	done; wait; \
+	fail=0; \
+	for p in $(FORMAL_PROOFS); do \
+	  if [ "$$(cat build/formal/$$p.rc 2>/dev/null)" = 0 ] && grep -q "DONE (PASS" build/formal/$$p.log; then \
+	    echo "PASS  $$p"; \
+	  else \
+	    echo "FAIL  $$p (build/formal/$$p.log)"; fail=1; \
+	  fi; \
+	done; \
+	exit $$fail
 
 # Deliberate one-line test bugs, each run on a copy of rtl/ against its unit test
 MUTANT_UNITS ?= keyarb pipe probe acl_upd cmd
