@@ -260,6 +260,45 @@ module brl_cmd_chk
   engine_queue_bound :
   assert property (32'(route_count) <= 32'(order_count) && 32'(acl_count) <= 32'(order_count));
 
+
+  // Cover points, one per opcode and status it can return
+  function automatic logic completes(input logic [OPCODE_W-1:0] opcode, input status_e status);
+    return cpl_leave && cpl_tdata[23:16] == opcode && cpl_tdata[27:24] == status;
+  endfunction
+
+  cov_route_add_ok :
+  cover property (completes(OP_ROUTE_ADD, STATUS_OK));
+  cov_route_add_table_full :
+  cover property (completes(OP_ROUTE_ADD, STATUS_TABLE_FULL));
+  cov_route_add_duplicate :
+  cover property (completes(OP_ROUTE_ADD, STATUS_DUPLICATE));
+  cov_route_add_invalid :
+  cover property (completes(OP_ROUTE_ADD, STATUS_INVALID));
+  cov_route_delete_ok :
+  cover property (completes(OP_ROUTE_DEL, STATUS_OK));
+  cov_route_delete_not_found :
+  cover property (completes(OP_ROUTE_DEL, STATUS_NOT_FOUND));
+  cov_route_delete_invalid :
+  cover property (completes(OP_ROUTE_DEL, STATUS_INVALID));
+  cov_acl_add_ok :
+  cover property (completes(OP_ACL_ADD, STATUS_OK));
+  cov_acl_add_table_full :
+  cover property (completes(OP_ACL_ADD, STATUS_TABLE_FULL));
+  cov_acl_add_duplicate :
+  cover property (completes(OP_ACL_ADD, STATUS_DUPLICATE));
+  cov_acl_add_invalid :
+  cover property (completes(OP_ACL_ADD, STATUS_INVALID));
+  cov_acl_delete_ok :
+  cover property (completes(OP_ACL_DEL, STATUS_OK));
+  cov_acl_delete_not_found :
+  cover property (completes(OP_ACL_DEL, STATUS_NOT_FOUND));
+  cov_acl_delete_invalid :
+  cover property (completes(OP_ACL_DEL, STATUS_INVALID));
+  cov_commit_ok :
+  cover property (completes(OP_ACL_COMMIT, STATUS_OK));
+  cov_commit_invalid :
+  cover property (completes(OP_ACL_COMMIT, STATUS_INVALID));
+
 endmodule
 
 bind brl_cmd brl_cmd_chk #(

@@ -74,6 +74,41 @@ module brl_key_chk
   res_held :
   assert property (res_valid && !res_ready |=> res_valid && $stable(res_result));
 
+  // Result order. We keep the tags of accepted lookups in order, and every
+  // result that leaves must carry the oldest one.
+  logic [TAG_W-1:0] tag_queue   [$];
+  logic [TAG_W-1:0] oldest_tag;
+  int               lookups_out;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_queue.delete();
+    end else begin
+      if (res_valid && res_ready && tag_queue.size() != 0) begin
+        void'(tag_queue.pop_front());
+      end
+      if (lookup_accept) begin
+        tag_queue.push_back(req_request.tag);
+      end
+    end
+  end
+
+  assign lookups_out = tag_queue.size();
+  assign oldest_tag  = lookups_out != 0 ? tag_queue[0] : '0;
+
+  accept_has_room :
+  assert property (lookup_accept |-> lookups_out < RESULT_FIFO_DEPTH);
+  result_requested :
+  assert property (res_valid |-> lookups_out != 0);
+  result_in_order :
+  assert property (res_valid && res_ready |-> res_result.tag == oldest_tag);
+
+  // Cover points
+  cov_result_fifo_full_backpressure :
+  cover property (result_fifo_full && res_valid && !res_ready);
+  cov_reset_mid_traffic :
+  cover property (disable iff (1'b0) !rst_n && $past(rst_n) && $past(credit_count_q != '0));
+
 endmodule
 
 bind brl_key brl_key_chk u_brl_key_chk (.*);

@@ -156,6 +156,99 @@ module brl_slot_arb_chk
   bubble_blocks_intake :
   assert property (arb_key_bubble |-> !key_arb_intake_busy);
 
+  // Waits at each bank. A request counts the clocks in which a lookup keeps
+  // its bank busy, and must see a slot free of lookups within a bubble period
+  // plus the clocks the bubble takes from intake to that bank. A walk is update
+  // work too, so a slot that a walk takes does not count.
+  localparam int WAIT_LIMIT = BUBBLE_PERIOD + STG_RES_ACC + 1;
+  localparam int WAIT_W = $clog2(WAIT_LIMIT + 1);
+
+  logic [STG_RES_ACC:0] lookup_slot_q;
+  logic [ WAIT_W-1:0]   root_wait_q;
+  logic [ WAIT_W-1:0]   res_wait_q;
+  logic [ WAIT_W-1:0]   node_wait_q  [NUM_LEVELS];
+  logic [ WAIT_W-1:0]   host_wait_q  [ HOST_WAYS];
+  logic [ WAIT_W-1:0]   acl_wait_q   [NUM_TUPLES][2];
+
+  function automatic logic [WAIT_W-1:0] next_wait(input logic [WAIT_W-1:0] count, input logic valid,
+                                                  input logic bank_use, input int stage);
+    if (!(valid && bank_use && lookup_slot_q[stage])) return '0;
+    return (count == WAIT_W'(WAIT_LIMIT)) ? count : count + 1'b1;
+  endfunction
+
+  function automatic logic [WAIT_W-1:0] wait_bound(input int stage);
+    return WAIT_W'(BUBBLE_PERIOD + stage + 1);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_slot_q <= '0;
+    end else begin
+      lookup_slot_q <= {lookup_slot_q[STG_RES_ACC-1:0], key_arb_intake_busy};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      root_wait_q <= '0;
+      res_wait_q  <= '0;
+      for (int level = 0; level < NUM_LEVELS; level++) node_wait_q[level] <= '0;
+      for (int way = 0; way < HOST_WAYS; way++) host_wait_q[way] <= '0;
+      for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
+        acl_wait_q[tuple][0] <= '0;
+        acl_wait_q[tuple][1] <= '0;
+      end
+    end else begin
+      root_wait_q <= next_wait(root_wait_q, lpmupd_arb_root_valid, pipe_arb_root_use, STG_ROOT_ACC);
+      res_wait_q <= next_wait(res_wait_q, lpmupd_arb_res_valid, pipe_arb_res_use, STG_RES_ACC);
+      for (int level = 0; level < NUM_LEVELS; level++) begin
+        node_wait_q[level] <= next_wait(
+            node_wait_q[level],
+            lpmupd_arb_node_valid[level],
+            pipe_arb_node_use[level],
+            stg_level_acc(
+                level)
+        );
+      end
+      for (int way = 0; way < HOST_WAYS; way++) begin
+        host_wait_q[way] <= next_wait(host_wait_q[way], lpmupd_arb_host_valid[way],
+                                      pipe_arb_host_use[way], STG_HOST_ACC);
+      end
+      for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
+        for (int way = 0; way < 2; way++) begin
+          acl_wait_q[tuple][way] <= next_wait(acl_wait_q[tuple][way], aclupd_arb_valid[tuple][way],
+                                              probe_arb_acl_use, STG_ACL_ACC);
+        end
+      end
+    end
+  end
+
+  root_wait_bound :
+  assert property (root_wait_q < wait_bound(STG_ROOT_ACC));
+  res_wait_bound :
+  assert property (res_wait_q < wait_bound(STG_RES_ACC));
+
+  for (genvar level = 0; level < NUM_LEVELS; level++) begin : g_node_wait
+    bound :
+    assert property (node_wait_q[level] < wait_bound(stg_level_acc(level)));
+  end
+
+  for (genvar way = 0; way < HOST_WAYS; way++) begin : g_host_wait
+    bound :
+    assert property (host_wait_q[way] < wait_bound(STG_HOST_ACC));
+  end
+
+  for (genvar tuple = 0; tuple < NUM_TUPLES; tuple++) begin : g_acl_wait
+    for (genvar way = 0; way < 2; way++) begin : g_way
+      bound :
+      assert property (acl_wait_q[tuple][way] < wait_bound(STG_ACL_ACC));
+    end
+  end
+
+  // Cover points
+  cov_forced_bubble :
+  cover property (arb_key_bubble);
+
 endmodule
 
 bind brl_slot_arb brl_slot_arb_chk u_brl_slot_arb_chk (.*);
