@@ -18,7 +18,7 @@ SIM_FLAGS := --assert -Wall -Wno-fatal --x-assign unique --x-initial unique -O2 
 TOP_TESTS ?= $(shell cat dv/tests/ci_tests.txt 2>/dev/null)
 UNIT_TESTS ?= $(shell cat dv/unit/ci_units.txt 2>/dev/null)
 
-.PHONY: all lint test elab synth pnr perf mutants clean
+.PHONY: all lint test test-builds elab synth pnr perf mutants clean
 
 all: lint test elab
 
@@ -38,17 +38,29 @@ test:
 	@BUILD=$(BUILD) SEED=$(SEED) JOBS=$(JOBS) SIM_FLAGS="$(SIM_FLAGS)" \
 	  UNIT_TESTS="$(UNIT_TESTS)" TOP_TESTS="$(TOP_TESTS)" dv/scripts/run_tests.sh
 
-# Long tests outside CI: figures on the large build, allocator wear on the small
-PERF_SMALL ?= route_flap rotated_fill perf_acl_load
-PERF_LARGE ?= perf_route_mix perf_acl_load cap_host cap_acl cap_v6_48
+# Both builds at once, each with half the jobs; the count lines close the output
+test-builds:
+	@mkdir -p build; pids=""; \
+	for b in $(BUILDS); do \
+	  $(MAKE) --no-print-directory test BUILD=$$b SEED=$(SEED) JOBS=$$(( ($(JOBS) + 1) / 2 )) \
+	    >build/test-$$b.log 2>&1 & pids="$$pids $$!"; \
+	done; \
+	status=0; for pid in $$pids; do wait $$pid || status=1; done; \
+	for b in $(BUILDS); do grep -v "^test-" build/test-$$b.log; done; \
+	for b in $(BUILDS); do grep "^test-" build/test-$$b.log || { echo "test-$$b: no count line"; status=1; }; done; \
+	exit $$status
+
+# Long tests outside CI: figures and capacity on the large build, allocator wear on the small
+PERF_SMALL ?= route_flap rotated_fill route_churn perf_acl_load
+PERF_LARGE ?= cap_routes cap_v6_48 perf_route_mix cap_host perf_acl_load cap_acl
 
 perf:
-	@BUILD=small SEED=$(SEED) JOBS=$(JOBS) SIM_FLAGS="$(SIM_FLAGS)" UNIT_TESTS="" \
+	@BUILD=large SEED=$(SEED) JOBS=$(JOBS) SIM_FLAGS="$(SIM_FLAGS)" UNIT_TESTS="" \
+	  TOP_TESTS="$(PERF_LARGE)" EXTRA_PLUSARGS="+WATCHDOG=1000000000" RUN_TIMEOUT=28800 \
+	  OUT_DIR=build/perf-large dv/scripts/run_tests.sh; \
+	BUILD=small SEED=$(SEED) JOBS=$(JOBS) SIM_FLAGS="$(SIM_FLAGS)" UNIT_TESTS="" \
 	  TOP_TESTS="$(PERF_SMALL)" EXTRA_PLUSARGS="+WATCHDOG=100000000" RUN_TIMEOUT=14400 \
-	  dv/scripts/run_tests.sh; \
-	BUILD=large SEED=$(SEED) JOBS=$(JOBS) SIM_FLAGS="$(SIM_FLAGS)" UNIT_TESTS="" \
-	  TOP_TESTS="$(PERF_LARGE)" EXTRA_PLUSARGS="+WATCHDOG=1000000000" RUN_TIMEOUT=14400 \
-	  dv/scripts/run_tests.sh
+	  OUT_DIR=build/perf-small dv/scripts/run_tests.sh
 
 elab:
 	@for b in $(BUILDS); do \

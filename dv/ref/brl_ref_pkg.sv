@@ -12,15 +12,26 @@ package brl_ref_pkg;
   localparam int NUM_TUPLES = 16;
   localparam int RATED_RULES_PER_TUPLE = 1024;
   localparam int RATED_HOST_ROUTES = 65536;
+  localparam int RESULT_SLOTS = 524288;
   localparam bit LARGE_BUILD = 1'b1;
 `else
   localparam int NUM_VRF = 256;
   localparam int NUM_TUPLES = 8;
   localparam int RATED_RULES_PER_TUPLE = 256;
   localparam int RATED_HOST_ROUTES = 4096;
+  localparam int RESULT_SLOTS = 32768;
   localparam bit LARGE_BUILD = 1'b0;
 `endif
   localparam int LOOKUP_LATENCY = 37;
+
+  // Allocation rules: pages of 32 granules that no array crosses, result arrays of 1 to 30
+  // slots and child arrays of 1 to 16 node words, and a delete reserve of one block of each
+  // size below the largest. Bank 16 is the result bank.
+  localparam int PAGE_GRANULES = 32;
+  localparam int NODE_LEVELS = 16;
+  localparam int RESULT_BANK = 16;
+  localparam int MAX_CHILD_ARRAY = 16;
+  localparam int MAX_RESULT_ARRAY = 30;
 
   // Opcodes and status
   localparam bit [7:0] OP_ROUTE_ADD = 8'h01;
@@ -61,6 +72,7 @@ package brl_ref_pkg;
   localparam bit [11:0] REG_ACL_V1 = 12'h060;
   localparam bit [11:0] REG_LAST_ERROR = 12'h064;
   localparam bit [11:0] REG_FREE_WORDS = 12'h100;
+  localparam bit [11:0] REG_LARGEST_CLASS = 12'h180;
 
   localparam bit [31:0] ID_VALUE = 32'h4252_4C4D;
   localparam bit [31:0] VERSION_VALUE = 32'h0001_0000;
@@ -101,12 +113,29 @@ package brl_ref_pkg;
     bit [3:0]  action;
   } acl_rule_t;
 
+  // One rule of a committed version, with the bits its mask compares
+  typedef struct {
+    acl_key_t  masked_key;
+    acl_key_t  care;
+    bit [15:0] prio;
+    bit [3:0]  tuple;
+    bit [15:0] rule;
+    bit [3:0]  action;
+  } acl_scan_entry_t;
+
   typedef struct packed {
     bit [11:0]  vrf;
     bit         fam;
     bit [7:0]   len;
     bit [127:0] pfx;
   } route_key_t;
+
+  typedef struct packed {
+    bit [11:0]  vrf;
+    bit         fam;
+    bit [4:0]   level;
+    bit [127:0] path;
+  } trie_node_t;
 
   typedef struct {
     int        seq;
@@ -176,6 +205,19 @@ package brl_ref_pkg;
     masked.proto = mask.proto_exact ? key.proto : '0;
     masked.dscp  = mask.dscp_exact ? key.dscp : '0;
     return masked;
+  endfunction
+
+  function automatic acl_key_t acl_care(bit fam, acl_mask_t mask);
+    acl_key_t care;
+    care.vrf   = mask.vrf_exact ? '1 : '0;
+    care.fam   = 1'b1;
+    care.src   = addr_mask(mask.src_len);
+    care.dst   = addr_mask(mask.dst_len);
+    care.sport = port_mask(mask.sport_len);
+    care.dport = port_mask(mask.dport_len);
+    care.proto = mask.proto_exact ? '1 : '0;
+    care.dscp  = mask.dscp_exact ? '1 : '0;
+    return care;
   endfunction
 
   function automatic route_key_t route_key(bit [11:0] vrf, bit fam, int len, bit [127:0] addr);
@@ -306,13 +348,15 @@ package brl_ref_pkg;
 
   // Model state
   route_event_t route_history[route_key_t][$];
+  bit [128:0] route_lengths[bit [12:0]];
   int route_count_v4;
   int route_count_v6;
   int host_count;
 
   acl_rule_t acl_staged[acl_id_t];
-  acl_rule_t acl_sets[int][acl_id_t];
-  acl_mask_t acl_set_masks[int][$];
+  acl_scan_entry_t acl_sets[int][$];
+  longint acl_scans;
+  longint acl_rules_compared;
   int acl_set_after[int];
   int acl_active_set;
   int acl_next_set;
@@ -321,6 +365,13 @@ package brl_ref_pkg;
   int tuple_active_count[16];
   acl_mask_t tuple_mask[16];
 
+  // Trie shape of the committed table: prefixes and child nodes per node, and the
+  // granules in use per bank
+  int node_prefixes[trie_node_t];
+  int node_children[trie_node_t];
+  int bank_used[RESULT_BANK+1];
+  int bank_granules[RESULT_BANK+1];
+
   int status_count[5];
   int malformed_count;
   bit [27:0] last_error;
@@ -328,17 +379,19 @@ package brl_ref_pkg;
   // Reset clears both tables, counters and the version; seq numbering carries on
   function automatic void model_reset(int seq_now);
     route_history.delete();
+    route_lengths.delete();
+    node_prefixes.delete();
+    node_children.delete();
+    foreach (bank_used[b]) bank_used[b] = 0;
     route_count_v4 = 0;
     route_count_v6 = 0;
     host_count = 0;
     acl_staged.delete();
     acl_sets.delete();
-    acl_set_masks.delete();
     acl_set_after.delete();
     acl_next_set   = 1;
     acl_active_set = 0;
-    acl_sets[0].delete();
-    acl_set_masks[0] = {};
+    acl_sets[0] = {};
     acl_set_after[seq_now] = 0;
     acl_active_version = 1'b0;
     last_error = '0;
@@ -373,18 +426,23 @@ package brl_ref_pkg;
     return route_present_at(key, 32'h7fff_ffff, nh);
   endfunction
 
+  // Longest match by trying every length, longest first. Lengths that never held a
+  // prefix in this VRF and family are skipped.
   function automatic route_answer_t route_answer(bit [11:0] vrf, bit fam, bit [127:0] dst, int seq);
     route_answer_t answer;
     bit [19:0] nh;
+    bit [128:0] lengths;
     answer = '0;
-    if (fam && route_present_at(route_key(vrf, fam, 128, dst), seq, nh)) begin
+    if (!route_lengths.exists({vrf, fam})) return answer;
+    lengths = route_lengths[{vrf, fam}];
+    if (fam && lengths[128] && route_present_at(route_key(vrf, fam, 128, dst), seq, nh)) begin
       answer.route_hit = 1'b1;
       answer.nh = nh;
       answer.len = 8'd128;
       return answer;
     end
     for (int len = fam ? 64 : 32; len >= 0; len--) begin
-      if (route_present_at(route_key(vrf, fam, len, dst), seq, nh)) begin
+      if (lengths[len] && route_present_at(route_key(vrf, fam, len, dst), seq, nh)) begin
         answer.route_hit = 1'b1;
         answer.nh = nh;
         answer.len = 8'(len);
@@ -394,30 +452,161 @@ package brl_ref_pkg;
     return answer;
   endfunction
 
+  // Trie shape
+  function automatic trie_node_t trie_node(bit [11:0] vrf, bit fam, int level, bit [127:0] pfx);
+    trie_node_t node;
+    node.vrf = vrf;
+    node.fam = fam;
+    node.level = 5'(level);
+    node.path = pfx & addr_mask(4 * level);
+    return node;
+  endfunction
+
+  function automatic bit trie_has(trie_node_t node);
+    return node_prefixes.exists(node);
+  endfunction
+
+  // Level of the node that holds a prefix, or -1 for /0 and host routes
+  function automatic int trie_level(bit fam, int len);
+    if (len == 0 || (fam && len == 128)) return -1;
+    return (len - 1) / 4;
+  endfunction
+
+  function automatic void trie_add(route_key_t key);
+    int target;
+    target = trie_level(key.fam, key.len);
+    if (target < 0) return;
+    for (int level = 0; level <= target; level++) begin
+      trie_node_t node;
+      node = trie_node(key.vrf, key.fam, level, key.pfx);
+      if (!trie_has(node)) begin
+        node_prefixes[node] = 0;
+        node_children[node] = 0;
+        bank_used[level]++;
+        if (level > 0) node_children[trie_node(key.vrf, key.fam, level - 1, key.pfx)]++;
+      end
+    end
+    node_prefixes[trie_node(key.vrf, key.fam, target, key.pfx)]++;
+    bank_used[RESULT_BANK]++;
+  endfunction
+
+  // A delete removes every node left with no prefix and no child, up the path
+  function automatic void trie_delete(route_key_t key);
+    int target;
+    target = trie_level(key.fam, key.len);
+    if (target < 0) return;
+    node_prefixes[trie_node(key.vrf, key.fam, target, key.pfx)]--;
+    bank_used[RESULT_BANK]--;
+    for (int level = target; level >= 0; level--) begin
+      trie_node_t node;
+      node = trie_node(key.vrf, key.fam, level, key.pfx);
+      if (node_prefixes[node] != 0 || node_children[node] != 0) break;
+      node_prefixes.delete(node);
+      node_children.delete(node);
+      bank_used[level]--;
+      if (level > 0) node_children[trie_node(key.vrf, key.fam, level - 1, key.pfx)]--;
+    end
+  endfunction
+
+  // Whether the arrays of one bank, its delete reserve and one more array of the given size
+  // can be placed in its pages. Best fit by decreasing size, so a yes is a placement that
+  // exists, and a no may be pessimistic.
+  function automatic bit bank_fits(int bank, int extra);
+    int sizes[PAGE_GRANULES+1];
+    int room[PAGE_GRANULES+1];
+    int largest;
+    largest = (bank == RESULT_BANK) ? MAX_RESULT_ARRAY : MAX_CHILD_ARRAY;
+    foreach (sizes[n]) begin
+      sizes[n] = 0;
+      room[n] = 0;
+    end
+    room[PAGE_GRANULES] = bank_granules[bank] / PAGE_GRANULES;
+    for (int n = 1; n < largest; n++) sizes[n]++;
+    sizes[extra]++;
+    if (bank == 0) begin
+      sizes[1] += bank_used[0];
+    end else if (bank == RESULT_BANK) begin
+      foreach (node_prefixes[node]) if (node_prefixes[node] != 0) sizes[node_prefixes[node]]++;
+    end else begin
+      foreach (node_children[node])
+      if (node.level == bank - 1 && node_children[node] != 0) sizes[node_children[node]]++;
+    end
+    for (int n = PAGE_GRANULES; n >= 1; n--) begin
+      repeat (sizes[n]) begin
+        int free_run;
+        free_run = n;
+        while (free_run <= PAGE_GRANULES && room[free_run] == 0) free_run++;
+        if (free_run > PAGE_GRANULES) return 1'b0;
+        room[free_run]--;
+        room[free_run-n]++;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Whether table full is allowed for a route add: some bank that the add needs a new array
+  // in cannot place it next to the live arrays and the reserve
+  function automatic bit route_full_allowed(cmd_t cmd, output string reason);
+    route_key_t key;
+    int target;
+    int level;
+    key = route_key(cmd.vrf, cmd.fam, cmd.len, cmd.pfx);
+    target = trie_level(key.fam, key.len);
+    reason = "";
+    if (target < 0) begin
+      reason = "no bank array needed";
+      return 1'b1;
+    end
+    if (!bank_fits(RESULT_BANK, node_prefixes.exists(
+            trie_node(key.vrf, key.fam, target, key.pfx)
+        ) ? node_prefixes[trie_node(key.vrf, key.fam, target, key.pfx)] + 1 : 1)) begin
+      reason = "result bank";
+      return 1'b1;
+    end
+    level = 0;
+    while (level <= target && trie_has(trie_node(key.vrf, key.fam, level, key.pfx))) level++;
+    for (int bank = level; bank <= target; bank++) begin
+      int size;
+      size = 1;
+      if (bank == level && bank > 0) size = node_children[trie_node(key.vrf, key.fam, bank - 1, key.pfx)] + 1;
+      if (!bank_fits(bank, size)) begin
+        reason = $sformatf("node bank %0d", bank);
+        return 1'b1;
+      end
+    end
+    reason = $sformatf("every bank can place its array, result bank %0d of %0d slots in use",
+                       bank_used[RESULT_BANK], bank_granules[RESULT_BANK]);
+    return 1'b0;
+  endfunction
+
   // ACL
   function automatic bit tuple_holds_rules(bit [3:0] tuple);
     return tuple_staged_count[tuple] != 0 || tuple_active_count[tuple] != 0;
   endfunction
 
-  // One probe per tuple, as every rule of a tuple shares its mask
+  // Brute-force scan over every rule of a version. The list is sorted by priority,
+  // highest first, and then by tuple, lowest first, so the first match wins.
   function automatic acl_answer_t acl_answer(int set, acl_key_t key, bit [3:0] default_action);
     acl_answer_t answer;
-    acl_id_t id;
-    bit [15:0] answer_prio;
+    acl_key_t lookup;
+    int count;
     answer = '0;
-    answer_prio = '0;
     answer.action = default_action;
-    for (int t = 0; t < NUM_TUPLES; t++) begin
-      if (t >= acl_set_masks[set].size()) break;
-      id.tuple = 4'(t);
-      id.masked_key = acl_masked(key, acl_set_masks[set][t]);
-      if (!acl_sets[set].exists(id)) continue;
-      if (answer.acl_hit && acl_sets[set][id].prio <= answer_prio) continue;
+    lookup = key;
+    lookup.src = norm_addr(key.fam, key.src);
+    lookup.dst = norm_addr(key.fam, key.dst);
+    acl_scans++;
+    if (!acl_sets.exists(set)) return answer;
+    count = acl_sets[set].size();
+    for (int i = 0; i < count; i++) begin
+      if ((lookup & acl_sets[set][i].care) != acl_sets[set][i].masked_key) continue;
       answer.acl_hit = 1'b1;
-      answer.rule = acl_sets[set][id].rule;
-      answer.action = acl_sets[set][id].action;
-      answer_prio = acl_sets[set][id].prio;
+      answer.rule = acl_sets[set][i].rule;
+      answer.action = acl_sets[set][i].action;
+      acl_rules_compared += i + 1;
+      return answer;
     end
+    acl_rules_compared += count;
     return answer;
   endfunction
 
@@ -425,10 +614,7 @@ package brl_ref_pkg;
   function automatic void acl_prune(int oldest_set);
     int sets[$];
     foreach (acl_sets[i]) if (i < oldest_set && i != acl_active_set) sets.push_back(i);
-    foreach (sets[i]) begin
-      acl_sets.delete(sets[i]);
-      acl_set_masks.delete(sets[i]);
-    end
+    foreach (sets[i]) acl_sets.delete(sets[i]);
   endfunction
 
   // Command status against the current state
@@ -471,6 +657,10 @@ package brl_ref_pkg;
           event_entry.present = (cmd.opcode == OP_ROUTE_ADD);
           event_entry.nh = cmd.nh;
           route_history[key].push_back(event_entry);
+          if (!route_lengths.exists({cmd.vrf, cmd.fam})) route_lengths[{cmd.vrf, cmd.fam}] = '0;
+          route_lengths[{cmd.vrf, cmd.fam}][key.len] = 1'b1;
+          if (event_entry.present) trie_add(key);
+          else trie_delete(key);
           if (cmd.fam && cmd.len == 128) host_count += event_entry.present ? 1 : -1;
           else if (cmd.fam) route_count_v6 += event_entry.present ? 1 : -1;
           else route_count_v4 += event_entry.present ? 1 : -1;
@@ -495,9 +685,19 @@ package brl_ref_pkg;
           tuple_staged_count[cmd.tuple]--;
         end
         OP_ACL_COMMIT: begin
-          acl_sets[acl_next_set] = acl_staged;
-          acl_set_masks[acl_next_set] = {};
-          for (int t = 0; t < NUM_TUPLES; t++) acl_set_masks[acl_next_set].push_back(tuple_mask[t]);
+          acl_scan_entry_t entries[$];
+          foreach (acl_staged[staged_id]) begin
+            acl_scan_entry_t entry;
+            entry.masked_key = acl_staged[staged_id].masked_key;
+            entry.care = acl_care(entry.masked_key.fam, acl_staged[staged_id].mask);
+            entry.prio = acl_staged[staged_id].prio;
+            entry.tuple = acl_staged[staged_id].tuple;
+            entry.rule = acl_staged[staged_id].rule;
+            entry.action = acl_staged[staged_id].action;
+            entries.push_back(entry);
+          end
+          entries.rsort() with ({item.prio, ~item.tuple});
+          acl_sets[acl_next_set] = entries;
           acl_active_set = acl_next_set;
           acl_next_set++;
           acl_active_version = !acl_active_version;

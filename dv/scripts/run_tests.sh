@@ -36,32 +36,20 @@ record() {
   fi
 }
 
-# One Verilator build; its status lands in <dir>.ok or <dir>.failed. Verilator
-# puts each test program's initial process, with every task inlined, into one
-# C++ function, and gcc takes over half an hour on it at -O1. We compile the
-# few very large files at -O0 and the rest, which holds the design, at -O1.
+# One Verilator build; its status lands in <dir>.ok or <dir>.failed. Every
+# file is compiled with optimization. The test program keeps each test in its
+# own process, so no generated function grows past what gcc handles at -O2.
 build() {
   local dir=$1 top=$2
   shift 2
   rm -rf "$dir" "$dir.ok" "$dir.failed"
   mkdir -p "$dir"
-  local mk="make -C $dir -f V$top.mk -j ${JOBS:-4} OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
   if verilator $SIM_FLAGS $DEFINES --main --exe --timing --top-module "$top" --Mdir "$dir" \
-      -o "V$top" "$@" >"$dir.build.log" 2>&1; then
-    local large small
-    large=$(cd "$dir" && find . -maxdepth 1 -name "V${top}*.cpp" -size +3M \
-      -printf '%f\n' | sed 's/\.cpp$/.o/')
-    small=$(cd "$dir" && ls V*.cpp | sed 's/\.cpp$/.o/' | grep -vxF "$large")
-    if $mk V${top}__pch.h.fast.gch V${top}__pch.h.slow.gch >>"$dir.build.log" 2>&1 &&
-      { [ -z "$large" ] || make -C "$dir" -f "V$top.mk" -j "${JOBS:-4}" OPT_FAST=-O0 \
-        OPT_SLOW=-O0 OPT_GLOBAL=-O1 VK_PCH_I_FAST="-include V${top}__pch.h" \
-        VK_PCH_I_SLOW="-include V${top}__pch.h" $large \
-        >>"$dir.build.log" 2>&1; } &&
-      $mk $small >>"$dir.build.log" 2>&1 &&
-      $mk "V$top" >>"$dir.build.log" 2>&1; then
-      touch "$dir.ok"
-      return
-    fi
+      -o "V$top" "$@" >"$dir.build.log" 2>&1 &&
+    make -C "$dir" -f "V$top.mk" -j "${JOBS:-4}" OPT_FAST="${OPT_FAST:--O2}" \
+      OPT_SLOW="${OPT_SLOW:--O1}" OPT_GLOBAL="${OPT_GLOBAL:--O2}" "V$top" >>"$dir.build.log" 2>&1; then
+    touch "$dir.ok"
+    return
   fi
   touch "$dir.failed"
 }

@@ -84,6 +84,9 @@ module brl_tb_scoreboard
   int completed_seq;
   bit full_allowed;
   int full_count;
+  bit full_packing_check;
+  int full_packing_checked;
+  int peak_result_used;
   bit [3:0] default_action;
   bit [3:0] status_of_seq[int];
   result_t result_of_tag[bit [15:0]];
@@ -95,6 +98,12 @@ module brl_tb_scoreboard
   // Command figures
   longint route_cmd_clocks;
   int route_cmd_count;
+  longint route_add_clocks;
+  int route_add_count;
+  longint route_del_clocks;
+  int route_del_count;
+  longint accepted_cycle;
+  longint completed_cycle;
   longint acl_add_clocks;
   int acl_add_count;
 
@@ -156,6 +165,9 @@ module brl_tb_scoreboard
     completed_seq = 0;
     full_allowed = 1'b0;
     full_count = 0;
+    full_packing_check = 1'b0;
+    full_packing_checked = 0;
+    peak_result_used = 0;
     lookups_accepted = 0;
     results_seen = 0;
     results_checked = 0;
@@ -167,6 +179,12 @@ module brl_tb_scoreboard
     last_ready_low_cycle = 0;
     route_cmd_clocks = 0;
     route_cmd_count = 0;
+    route_add_clocks = 0;
+    route_add_count = 0;
+    route_del_clocks = 0;
+    route_del_count = 0;
+    accepted_cycle = 0;
+    completed_cycle = 0;
     acl_add_clocks = 0;
     acl_add_count = 0;
     flush();
@@ -317,6 +335,19 @@ module brl_tb_scoreboard
     if (status == ST_FULL && expected == ST_OK &&
         (entry.cmd.opcode == OP_ROUTE_ADD || entry.cmd.opcode == OP_ACL_ADD)) begin
       full_count++;
+      if (full_packing_check && entry.cmd.opcode == OP_ROUTE_ADD && full_packing_checked < 200) begin
+        string reason;
+        full_packing_checked++;
+        if (!route_full_allowed(entry.cmd, reason))
+          fail($sformatf(
+               "table full for vrf %0d fam %0d /%0d (tag 0x%04h): %s",
+               entry.cmd.vrf,
+               entry.cmd.fam,
+               entry.cmd.len,
+               entry.cmd.tag,
+               reason
+               ));
+      end
       if (!full_allowed)
         fail($sformatf(
              "table full below rated capacity: opcode 0x%02h tag 0x%04h (seq %0d)",
@@ -339,14 +370,25 @@ module brl_tb_scoreboard
       route_cmd_clocks += cycle - entry.cycle;
       route_cmd_count++;
     end
+    if (entry.cmd.opcode == OP_ROUTE_ADD) begin
+      route_add_clocks += cycle - entry.cycle;
+      route_add_count++;
+    end
+    if (entry.cmd.opcode == OP_ROUTE_DEL) begin
+      route_del_clocks += cycle - entry.cycle;
+      route_del_count++;
+    end
     if (entry.cmd.opcode == OP_ACL_ADD) begin
       acl_add_clocks += cycle - entry.cycle;
       acl_add_count++;
     end
 
     model_apply(entry.cmd, entry.seq, status);
+    if (full_count == 0 && bank_used[RESULT_BANK] > peak_result_used)
+      peak_result_used = bank_used[RESULT_BANK];
     status_of_seq[entry.seq] = status;
     completed_seq = entry.seq;
+    completed_cycle = cycle;
     if (entry.cmd.opcode == OP_ACL_COMMIT) acl_prune(acl_set_after[oldest_first_seq()]);
   endfunction
 
@@ -426,6 +468,7 @@ module brl_tb_scoreboard
           entry.seq   = accepted_seq;
           entry.cmd   = decode(packet_beats);
           entry.cycle = cycle;
+          accepted_cycle = cycle;
           in_flight.push_back(entry);
           packet_beats.delete();
         end

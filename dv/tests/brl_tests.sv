@@ -15,6 +15,9 @@ module brl_tests;
   int lookup_waiters;
   int command_waiters;
   bit [15:0] directed_tag;
+  bit test_selected;
+  bit test_claimed;
+  real cpu_start;
 
   acl_key_t route_probes[$];
   int route_probe_len[$];
@@ -299,11 +302,32 @@ module brl_tests;
     end
   endtask
 
+  // Processor time of this simulation from the host, for the speed line. Fields 14 and 15 of
+  // /proc/self/stat are user and system time in clock ticks of 10 ms.
+  function automatic real cpu_seconds();
+    int fd;
+    int fields;
+    int number;
+    string text;
+    longint user_ticks;
+    longint system_ticks;
+    fd = $fopen("/proc/self/stat", "r");
+    if (fd == 0) return 0.0;
+    fields = $fscanf(fd, "%d %s %s", number, text, text);
+    for (int i = 4; i <= 13; i++) fields += $fscanf(fd, "%d", number);
+    fields += $fscanf(fd, "%d %d", user_ticks, system_ticks);
+    $fclose(fd);
+    return (fields == 15) ? real'(user_ticks + system_ticks) / 100.0 : 0.0;
+  endfunction
+
   task automatic finish();
+    real cpu;
     drain();
     $display("summary: %0d lookups, %0d results checked, %0d commands, %0d table full",
              brl_tb.u_sb.lookups_accepted, brl_tb.u_sb.results_checked, brl_tb.u_sb.completed_seq,
              brl_tb.u_sb.full_count);
+    $display("model: %0d ACL answers by a scan of every rule, %0d rule compares", acl_scans,
+             acl_rules_compared);
     if (brl_tb.u_sb.latency_samples != 0)
       $display(
           "latency: %0d to %0d clocks over %0d unobstructed lookups",
@@ -311,6 +335,9 @@ module brl_tests;
           brl_tb.u_sb.latency_max,
           brl_tb.u_sb.latency_samples
       );
+    cpu = cpu_seconds() - cpu_start;
+    $display("speed: %0d clocks in %.1f s of processor time, %0d clocks per second",
+             brl_tb.u_sb.cycle, cpu, (cpu > 0.0) ? longint'(real'(brl_tb.u_sb.cycle) / cpu) : 0);
     if (brl_tb.u_sb.errors == 0) begin
       $display("TEST PASSED");
     end else begin
@@ -320,10 +347,10 @@ module brl_tests;
     $finish;
   endtask
 
+  `include "brl_tests_perf.svh"
   `include "brl_tests_route.svh"
   `include "brl_tests_acl.svh"
   `include "brl_tests_port.svh"
-  `include "brl_tests_perf.svh"
 
   // Dispatch
   initial begin
@@ -335,39 +362,57 @@ module brl_tests;
     command_waiters = 0;
     directed_tag = '0;
     seed = 1;
+    cpu_start = cpu_seconds();
     void'($value$plusargs("SEED=%d", seed));
     process::self().srandom(seed);
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "init_regs";
     $display("test %s seed %0d build %s", test_name, seed, LARGE_BUILD ? "large" : "small");
-
-    case (test_name)
-      "init_regs": test_init_regs();
-      "route_directed": test_route_directed();
-      "route_delete_corner": test_route_delete_corner();
-      "route_grow_race": test_route_grow_race();
-      "v4_v6_host_alias": test_v4_v6_host_alias();
-      "route_random": test_route_random();
-      "acl_basic": test_acl_basic();
-      "acl_fill": test_acl_fill();
-      "cmd_errors": test_cmd_errors();
-      "latency_throughput": test_latency_throughput();
-      "reset_traffic": test_reset_traffic();
-      "perf_route": test_perf_route();
-      "perf_acl": test_perf_acl();
-      "perf_route_mix": test_perf_route_mix();
-      "perf_acl_load": test_perf_acl_load();
-      "cap_host": test_cap_host();
-      "cap_acl": test_cap_acl();
-      "cap_v6_48": test_cap_v6_48();
-      "route_flap": test_route_flap();
-      "rotated_fill": test_rotated_fill();
-      default: begin
-        $display("reason: unknown test %s", test_name);
-        $display("TEST FAILED");
-        $finish;
-      end
-    endcase
-    finish();
+    test_selected = 1'b1;
+    #1;
+    if (!test_claimed) begin
+      $display("reason: unknown test %s", test_name);
+      $display("TEST FAILED");
+      $finish;
+    end
   end
+
+  // Every test runs in its own process, so that the compiler sees one test per function
+  // instead of the whole test program inlined into one.
+`define BRL_TEST(name) \
+  initial begin \
+    wait (test_selected); \
+    if (test_name == `"name`") begin \
+      test_claimed = 1'b1; \
+      process::self().srandom(seed); \
+      test_``name(); \
+      finish(); \
+    end \
+  end
+
+  `BRL_TEST(init_regs)
+  `BRL_TEST(route_directed)
+  `BRL_TEST(route_delete_corner)
+  `BRL_TEST(route_grow_race)
+  `BRL_TEST(v4_v6_host_alias)
+  `BRL_TEST(route_random)
+  `BRL_TEST(acl_basic)
+  `BRL_TEST(acl_fill)
+  `BRL_TEST(acl_commit_behind_stage)
+  `BRL_TEST(cmd_errors)
+  `BRL_TEST(latency_throughput)
+  `BRL_TEST(reset_traffic)
+  `BRL_TEST(perf_route)
+  `BRL_TEST(perf_acl)
+  `BRL_TEST(perf_route_mix)
+  `BRL_TEST(perf_acl_load)
+  `BRL_TEST(cap_host)
+  `BRL_TEST(cap_acl)
+  `BRL_TEST(cap_v6_48)
+  `BRL_TEST(route_flap)
+  `BRL_TEST(rotated_fill)
+  `BRL_TEST(route_churn)
+  `BRL_TEST(cap_routes)
+
+`undef BRL_TEST
 
 endmodule

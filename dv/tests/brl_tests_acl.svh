@@ -381,3 +381,83 @@ task automatic test_perf_acl();
     if (interval > 200.0) fail($sformatf("ACL insert interval %.1f over 200 clocks", interval));
   end
 endtask
+
+// Lookup of one key against the model's active version, checked when its result returns
+task automatic expect_acl_model(input acl_key_t key);
+  seen_result_t expected;
+  expected = acl_expectation(key);
+  expect_acl(key, expected.acl_hit, expected.rule, expected.action);
+endtask
+
+// Commits right behind stage writes that wait for the forced bubble
+task automatic test_acl_commit_behind_stage();
+  int rounds;
+  int rule_index;
+  int checked;
+  bit [31:0] bubbles_before;
+  bit [31:0] bubbles_after;
+  acl_key_t live_keys[4][$];
+  acl_key_t changed[$];
+
+  start();
+  table_setup();
+  rounds = 60;
+  void'($value$plusargs("ROUNDS=%d", rounds));
+  brl_tb.u_cmd.gap_max = 0;
+  brl_tb.u_cmd.cpl_ready_percent = 100;
+  brl_tb.u_lookup.load_percent = 100;
+  brl_tb.u_lookup.res_ready_percent = 100;
+  reg_read(REG_BUBBLES, bubbles_before);
+  fork
+    lookup_stream();
+  join_none
+
+  rule_index = 1;
+  checked = 0;
+  for (int round = 0; round < rounds; round++) begin
+    int seq;
+    changed.delete();
+
+    // Stage adds and deletes back to back, the commit right behind them
+    repeat ($urandom_range(4, 1)) begin
+      int tuple;
+      acl_key_t key;
+      tuple = $urandom_range(3);
+      key = fresh_rule_key(tuple);
+      acl_stage(.tuple(tuple), .key(key), .mask(tuple_mask_for(tuple)), .prio(16'($urandom())),
+                .rule(16'(rule_index)), .action(4'($urandom())));
+      rule_index++;
+      live_keys[tuple].push_back(key);
+      changed.push_back(key);
+    end
+    repeat ($urandom_range(2)) begin
+      int tuple;
+      int index;
+      tuple = $urandom_range(3);
+      if (live_keys[tuple].size() > 1) begin
+        index = $urandom_range(live_keys[tuple].size() - 2);
+        changed.push_back(live_keys[tuple][index]);
+        acl_stage_del(.tuple(tuple), .key(live_keys[tuple][index]), .mask(tuple_mask_for(tuple)));
+        live_keys[tuple].delete(index);
+      end
+    end
+    acl_commit();
+    seq = last_seq();
+    if (acl_probes.size() > 64) acl_probes = acl_probes[acl_probes.size()-64:$];
+
+    // Lookups requested after the completion must see the new version
+    expect_status(seq, ST_OK, "acl_commit behind stage commands");
+    foreach (changed[i]) begin
+      expect_acl_model(changed[i]);
+      checked++;
+    end
+  end
+
+  stream_stop = 1'b1;
+  drain();
+  reg_read(REG_BUBBLES, bubbles_after);
+  $display("acl_commit_behind_stage: %0d commits, %0d keys looked up right after a completion, %0d forced bubbles",
+           rounds, checked, bubbles_after - bubbles_before);
+  if (bubbles_after == bubbles_before) fail("no forced bubble, so no stage write waited for one");
+  check_acl_counts();
+endtask

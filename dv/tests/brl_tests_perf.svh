@@ -339,14 +339,19 @@ function automatic void probe_table_routes();
 endfunction
 
 task automatic print_free_words(input string what);
-  string line;
+  string free_line;
+  string class_line;
   bit [31:0] data;
-  line = "";
-  for (int bank = 0; bank < 17; bank++) begin
+  free_line  = "";
+  class_line = "";
+  for (int bank = 0; bank <= RESULT_BANK; bank++) begin
     reg_read(REG_FREE_WORDS + 12'(4 * bank), data);
-    line = {line, $sformatf(" %0d", data)};
+    free_line = {free_line, $sformatf(" %0d", data)};
+    reg_read(REG_LARGEST_CLASS + 12'(4 * bank), data);
+    class_line = {class_line, $sformatf(" %0d", data)};
   end
-  $display("%s: free words L0..L15 and result slots:%s", what, line);
+  $display("%s: free words L0..L15 and result slots:%s", what, free_line);
+  $display("%s: largest free class L0..L15 and result bank:%s", what, class_line);
 endtask
 
 task automatic check_route_counts();
@@ -368,6 +373,12 @@ task automatic test_perf_route_mix();
   int count;
   real interval;
   real latency;
+  longint add_clocks;
+  int add_count;
+  longint del_clocks;
+  int del_count;
+  real add_latency;
+  real del_latency;
 
   prefixes = 100_000;
   stream_count = 1000;
@@ -422,6 +433,10 @@ task automatic test_perf_route_mix();
   // One command at a time
   clocks = brl_tb.u_sb.route_cmd_clocks;
   count = brl_tb.u_sb.route_cmd_count;
+  add_clocks = brl_tb.u_sb.route_add_clocks;
+  add_count = brl_tb.u_sb.route_add_count;
+  del_clocks = brl_tb.u_sb.route_del_clocks;
+  del_count = brl_tb.u_sb.route_del_count;
   for (int i = 0; i < single_count; i++) begin
     if ($urandom_range(1) == 0) begin
       table_route_t route;
@@ -434,11 +449,18 @@ task automatic test_perf_route_mix();
     wait_commands();
   end
   latency = real'(brl_tb.u_sb.route_cmd_clocks - clocks) / (brl_tb.u_sb.route_cmd_count - count);
+  add_latency = real'(brl_tb.u_sb.route_add_clocks - add_clocks) /
+      (brl_tb.u_sb.route_add_count - add_count);
+  del_latency = real'(brl_tb.u_sb.route_del_clocks - del_clocks) /
+      (brl_tb.u_sb.route_del_count - del_count);
   stream_off();
 
   $display("perf_route_mix: %0d back-to-back commands, mean completion interval %.1f clocks",
            stream_count, interval);
   $display("perf_route_mix: %0d single commands, mean latency %.1f clocks", single_count, latency);
+  $display("perf_route_mix: mean clocks per route add %.1f (%0d), per route delete %.1f (%0d)",
+           add_latency, brl_tb.u_sb.route_add_count - add_count, del_latency,
+           brl_tb.u_sb.route_del_count - del_count);
   $display("perf_route_mix: %0d results, %0d compared with the model", brl_tb.u_sb.results_seen,
            brl_tb.u_sb.results_checked);
   check_route_counts();
@@ -446,6 +468,35 @@ task automatic test_perf_route_mix();
     fail($sformatf("mean completion interval %.1f clocks, target 400", interval));
   if (latency > 400.0)
     fail($sformatf("mean route command latency %.1f clocks, target 400", latency));
+  if (add_latency > 400.0) fail($sformatf("mean route add %.1f clocks, target 400", add_latency));
+  if (del_latency > 400.0)
+    fail($sformatf("mean route delete %.1f clocks, target 400", del_latency));
+endtask
+
+// One stage add of a fresh rule, round robin over the tuples
+task automatic stage_next_rule(inout int rule_index);
+  int tuple;
+  tuple = (rule_index - 1) % NUM_TUPLES;
+  acl_stage(.tuple(tuple), .key(fresh_rule_key(tuple)), .mask(tuple_mask_for(tuple)),
+            .prio(16'($urandom())), .rule(16'(rule_index)), .action(4'($urandom())));
+  rule_index++;
+  if (acl_probes.size() > 512) void'(acl_probes.pop_front());
+endtask
+
+// Cleanup time after a commit, seen as the wait of the next ACL command
+task automatic measure_cleanup(input int batch, inout int rule_index);
+  longint commit_done;
+  int seq;
+  for (int i = 0; i < batch; i++) stage_next_rule(rule_index);
+  acl_commit();
+  wait_commands();
+  commit_done = brl_tb.u_sb.completed_cycle;
+  stage_next_rule(rule_index);
+  seq = last_seq();
+  while (brl_tb.u_sb.completed_seq < seq) @(posedge brl_tb.clk);
+  $display(
+      "perf_acl_load: after a batch of %0d stage adds, commit completion to next ACL command accepted %0d clocks, completed %0d clocks",
+      batch, brl_tb.u_sb.accepted_cycle - commit_done, brl_tb.u_sb.completed_cycle - commit_done);
 endtask
 
 // ACL insert latency between 45% and 50% table load
@@ -453,47 +504,40 @@ task automatic test_perf_acl_load();
   int slots;
   int fill;
   int rule_index;
+  int batches[3];
   longint fill_start;
   longint clocks;
   int count;
-  real interval;
   real latency;
 
   start_long(64);
-  slots = 2 * RATED_RULES_PER_TUPLE;
+  slots = 2 * RATED_RULES_PER_TUPLE * NUM_TUPLES;
   fill  = (slots * 45 + 99) / 100;
   stream_on();
 
-  // Round-robin fill to 45%, streamed
+  // Cleanup after batches of three sizes
   rule_index = 1;
+  batches = '{16, 200, 1000};
+  foreach (batches[i]) measure_cleanup(batches[i], rule_index);
+
+  // Round-robin fill to 45%, streamed
   fill_start = brl_tb.u_sb.cycle;
-  for (int i = 0; i < fill; i++) begin
-    for (int t = 0; t < NUM_TUPLES; t++) begin
-      acl_stage(.tuple(t), .key(fresh_rule_key(t)), .mask(tuple_mask_for(t)),
-                .prio(16'($urandom())), .rule(16'(rule_index)), .action(4'($urandom())));
-      rule_index++;
-      if (acl_probes.size() > 512) void'(acl_probes.pop_front());
-    end
-    if (i % 64 == 63) acl_commit();
+  while (rule_index <= fill) begin
+    stage_next_rule(rule_index);
+    if (rule_index % 1024 == 0) acl_commit();
     progress("perf_acl_load fill", rule_index - 1);
   end
   acl_commit();
   wait_commands();
-  $display("perf_acl_load: %0d rules (%0d per tuple) streamed in %0d clocks, %.1f clocks each",
-           rule_index - 1, fill, brl_tb.u_sb.cycle - fill_start,
-           real'(brl_tb.u_sb.cycle - fill_start) / (rule_index - 1));
+  $display("perf_acl_load: %0d rules in %0d tuples, %0d clocks since the cleanup batches",
+           rule_index - 1, NUM_TUPLES, brl_tb.u_sb.cycle - fill_start);
 
   // Inserts up to 50%, one at a time
   clocks = brl_tb.u_sb.acl_add_clocks;
   count  = brl_tb.u_sb.acl_add_count;
-  for (int i = fill; i < RATED_RULES_PER_TUPLE; i++) begin
-    for (int t = 0; t < NUM_TUPLES; t++) begin
-      acl_stage(.tuple(t), .key(fresh_rule_key(t)), .mask(tuple_mask_for(t)),
-                .prio(16'($urandom())), .rule(16'(rule_index)), .action(4'($urandom())));
-      rule_index++;
-      if (acl_probes.size() > 512) void'(acl_probes.pop_front());
-      wait_commands();
-    end
+  while (rule_index <= slots / 2) begin
+    stage_next_rule(rule_index);
+    wait_commands();
   end
   count   = brl_tb.u_sb.acl_add_count - count;
   latency = real'(brl_tb.u_sb.acl_add_clocks - clocks) / count;
@@ -781,4 +825,149 @@ task automatic test_rotated_fill();
   check_route_counts();
   probe_table_routes();
   run_probes("rotated_fill probes", 1'b1, 1'b0);
+endtask
+
+// Bank sizes from the free counts of an empty table, in whole pages
+task automatic read_bank_sizes();
+  bit [31:0] data;
+  for (int bank = 0; bank <= RESULT_BANK; bank++) begin
+    reg_read(REG_FREE_WORDS + 12'(4 * bank), data);
+    bank_granules[bank] = (int'(data) + PAGE_GRANULES - 1) / PAGE_GRANULES * PAGE_GRANULES;
+  end
+  bank_granules[RESULT_BANK] = RESULT_SLOTS;
+endtask
+
+// Drops routes whose add was answered table full
+task automatic forget_absent_routes();
+  table_route_t kept[$];
+  wait_commands();
+  foreach (table_routes[i]) begin
+    route_key_t key;
+    key = route_key(table_routes[i].vrf, table_routes[i].fam, table_routes[i].len,
+                    table_routes[i].pfx);
+    if (route_present(key)) kept.push_back(table_routes[i]);
+    else route_used.delete(key);
+  end
+  table_routes = kept;
+endtask
+
+// A table held near 90% of the result bank by random adds and deletes
+task automatic test_route_churn();
+  int commands;
+  int target;
+  int first_full_used;
+  int adds;
+  int deletes;
+  longint churn_start;
+
+  commands = 50_000;
+  void'($value$plusargs("COMMANDS=%d", commands));
+  start_long(64);
+  target = RESULT_SLOTS * 9 / 10;
+  read_bank_sizes();
+  brl_tb.u_sb.full_allowed = 1'b1;
+  brl_tb.u_sb.full_packing_check = 1'b1;
+  stream_on();
+
+  // Fill to the target
+  while (table_routes.size() < target) begin
+    table_route_t route;
+    route = fresh_route($urandom_range(9) == 0);
+    table_add(route);
+    table_routes.push_back(route);
+    progress("route_churn fill", table_routes.size());
+    if (table_routes.size() % 4096 == 0) forget_absent_routes();
+    if (brl_tb.u_sb.full_count > 64) break;
+  end
+  forget_absent_routes();
+  $display("route_churn: filled to %0d prefixes, %0d result slots in use, %0d table full by clock %0d",
+           table_routes.size(), bank_used[RESULT_BANK], brl_tb.u_sb.full_count, brl_tb.u_sb.cycle);
+  print_free_words("route_churn after fill");
+
+  // Adds and deletes around the target
+  adds = 0;
+  deletes = 0;
+  churn_start = brl_tb.u_sb.cycle;
+  for (int i = 1; i <= commands; i++) begin
+    if (table_routes.size() == 0 || $urandom_range(99) < ((table_routes.size() < target) ? 60 : 40)) begin
+      table_route_t route;
+      route = fresh_route($urandom_range(9) == 0);
+      table_add(route);
+      table_routes.push_back(route);
+      adds++;
+    end else begin
+      table_delete_random();
+      deletes++;
+    end
+    progress("route_churn", i);
+    if (i % 2048 == 0) forget_absent_routes();
+  end
+  forget_absent_routes();
+  stream_off();
+  $display("route_churn: %0d adds and %0d deletes in %0d clocks, %0d table full, %0d checked against the page rules",
+           adds, deletes, brl_tb.u_sb.cycle - churn_start, brl_tb.u_sb.full_count,
+           brl_tb.u_sb.full_packing_checked);
+  $display("route_churn: highest result bank use before the first table full %0d of %0d slots (%.1f%%)",
+           brl_tb.u_sb.peak_result_used, RESULT_SLOTS,
+           100.0 * brl_tb.u_sb.peak_result_used / RESULT_SLOTS);
+  print_free_words("route_churn after");
+  check_route_counts();
+  probe_table_routes();
+  run_probes("route_churn probes", 1'b1, 1'b0);
+endtask
+
+// Rated route capacity in random order: 256K IPv4 and 64K IPv6 /48s alone in their nodes
+task automatic test_cap_routes();
+  int v4_target;
+  int v6_target;
+  int v4_added;
+  int v6_added;
+  longint load_start;
+  table_route_t v6_routes[$];
+
+  v4_target = 262144;
+  v6_target = 65536;
+  void'($value$plusargs("V4_PREFIXES=%d", v4_target));
+  void'($value$plusargs("V6_PREFIXES=%d", v6_target));
+  start_long(64);
+  stream_on();
+
+  // One IPv6 /48 per level-11 node, mixed at random with realistic IPv4 prefixes
+  v4_added = 0;
+  v6_added = 0;
+  load_start = brl_tb.u_sb.cycle;
+  while (v4_added < v4_target || v6_added < v6_target) begin
+    table_route_t route;
+    if ($urandom_range(v4_target + v6_target - 1) < v6_target && v6_added < v6_target ||
+        v4_added == v4_target) begin
+      route.vrf = table_vrfs[(v6_added>>14)&3];
+      route.fam = V6;
+      route.len = 48;
+      route.pfx = {16'h2001, 16'(16'h1000 + ((v6_added >> 12) & 3)), 12'(v6_added), 4'($urandom()), 80'b0};
+      route.nh = 20'(v6_added);
+      route_used[route_key(route.vrf, V6, 48, route.pfx)] = 1'b1;
+      v6_routes.push_back(route);
+      v6_added++;
+    end else begin
+      route = fresh_route(V4);
+      v4_added++;
+    end
+    table_add(route);
+    table_routes.push_back(route);
+    progress("cap_routes load", v4_added + v6_added);
+  end
+  wait_commands();
+  $display("cap_routes: %0d IPv4 and %0d IPv6 prefixes in %0d clocks, %0d table full",
+           route_count_v4, route_count_v6, brl_tb.u_sb.cycle - load_start,
+           brl_tb.u_sb.full_count);
+  print_free_words("cap_routes after load");
+  stream_off();
+  check_route_counts();
+  if (route_count_v4 != v4_target || route_count_v6 != v6_target)
+    fail($sformatf("%0d IPv4 and %0d IPv6 prefixes held, %0d and %0d added", route_count_v4,
+                   route_count_v6, v4_target, v6_target));
+
+  // Every prefix against the model
+  probe_table_routes();
+  run_probes("cap_routes probes", 1'b1, 1'b0);
 endtask
