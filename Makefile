@@ -18,7 +18,7 @@ SIM_FLAGS := --assert -Wall -Wno-fatal --x-assign unique --x-initial unique -O2 
 TOP_TESTS ?= $(shell cat dv/tests/ci_tests.txt 2>/dev/null)
 UNIT_TESTS ?= $(shell cat dv/unit/ci_units.txt 2>/dev/null)
 
-.PHONY: all lint test elab synth pnr perf mutants clean
+.PHONY: all lint test elab synth pnr gates coverage perf mutants clean
 
 all: lint test elab
 
@@ -67,13 +67,35 @@ MUTANT_UNITS ?= keyarb pipe probe acl_upd cmd
 mutants:
 	@python3 dv/scripts/mutants.py run --units $(MUTANT_UNITS)
 
+# Without UNIT, make pnr lays out every unit alone, two at a time, smallest first
+PNR_UNITS := brl_slot_arb brl_key brl_cmd brl_alloc brl_lpm_upd brl_lpm_pipe brl_acl_upd \
+	brl_acl_probe
+PNR_JOBS ?= 2
+ifeq ($(origin UNIT),undefined)
+PNR_LIST := $(PNR_UNITS)
+else
+PNR_LIST := $(UNIT)
+endif
 UNIT ?= brl_top
 
 synth:
 	@BUILD=$(BUILD) UNIT=$(UNIT) syn/run.sh synth
 
 pnr:
-	@BUILD=$(BUILD) UNIT=$(UNIT) syn/run.sh pnr
+	@mkdir -p $(OUT)/logs
+	@printf '%s\n' $(PNR_LIST) | xargs -P $(PNR_JOBS) -I{} sh -c \
+	  'BUILD=$(BUILD) UNIT={} syn/run.sh pnr >$(OUT)/logs/pnr_{}.log 2>&1 || \
+	    echo "pnr: {} failed, see $(OUT)/logs/pnr_{}.log"'
+	@BUILD=$(BUILD) syn/signoff.sh $(PNR_LIST)
+
+# Gate-level run of the netlist from make synth BUILD=small
+gates:
+	@dv/gates/gates.sh
+
+# Line, branch and cover-point coverage of the CI tests
+coverage:
+	@SEED=$(SEED) JOBS=$(JOBS) SIM_FLAGS="$(SIM_FLAGS)" UNIT_TESTS="$(UNIT_TESTS)" \
+	  TOP_TESTS="$(TOP_TESTS)" dv/scripts/coverage.sh
 
 clean:
 	rm -rf build

@@ -175,3 +175,83 @@ clock after an enabled read. Clients take it in that clock only, because the
 macros drive their outputs on every enabled clock, writes included. Arrays of
 at most 4,096 bits are flops; larger ones tile the platform's SRAM macros when
 ``BRL_SYNTH_MACROS`` is defined and use a behavioral array otherwise.
+
+Test plan
+---------
+
+``make coverage`` runs the CI unit and top-level tests of the small build with
+Verilator line and branch coverage and the cover properties of the bound
+checkers, then merges the data of every test. It passes when at least 90% of
+the lines and 90% of the branches of the RTL (the files in ``rtl/``) are hit,
+and every cover point below is hit at least once. A test that fails or writes
+no coverage data fails the target too. Every exclusion from the line and branch
+figures is listed in ``dv/coverage_waivers.txt`` with its reason, and we
+exclude only code that no legal input can reach (the default arm of a case
+that already lists every state, for example).
+
+The cover points are ``cover property`` statements in the checker named beside
+each one, and the script finds them by that name. A command cover point is hit
+when a completion of that opcode and status is transferred. The interface
+specification rules some pairs out (a delete or a commit never returns table
+full, an add never returns not found, and only adds return duplicate), and
+those pairs have no cover point.
+
+=====================================  =====================  ==============================================
+Cover point                            Checker                Hit when
+=====================================  =====================  ==============================================
+``cov_route_add_ok``                   ``brl_cmd_chk``        route add completes ok
+``cov_route_add_table_full``           ``brl_cmd_chk``        route add completes table full
+``cov_route_add_duplicate``            ``brl_cmd_chk``        route add completes duplicate
+``cov_route_add_invalid``              ``brl_cmd_chk``        route add completes invalid
+``cov_route_del_ok``                   ``brl_cmd_chk``        route delete completes ok
+``cov_route_del_not_found``            ``brl_cmd_chk``        route delete completes not found
+``cov_route_del_invalid``              ``brl_cmd_chk``        route delete completes invalid
+``cov_acl_add_ok``                     ``brl_cmd_chk``        ACL stage add completes ok
+``cov_acl_add_table_full``             ``brl_cmd_chk``        ACL stage add completes table full
+``cov_acl_add_duplicate``              ``brl_cmd_chk``        ACL stage add completes duplicate
+``cov_acl_add_invalid``                ``brl_cmd_chk``        ACL stage add completes invalid
+``cov_acl_del_ok``                     ``brl_cmd_chk``        ACL stage delete completes ok
+``cov_acl_del_not_found``              ``brl_cmd_chk``        ACL stage delete completes not found
+``cov_acl_del_invalid``                ``brl_cmd_chk``        ACL stage delete completes invalid
+``cov_acl_commit_ok``                  ``brl_cmd_chk``        ACL commit completes ok
+``cov_acl_commit_invalid``             ``brl_cmd_chk``        ACL commit completes invalid (extra beats)
+``cov_len_0``                          ``brl_lpm_upd_chk``    a route command of length 0 completes
+``cov_len_1_to_4``                     ``brl_lpm_upd_chk``    a route command of length 1 to 4 completes
+``cov_len_level_boundary``             ``brl_lpm_upd_chk``    a route command of length 8, 12, ... 60 (last
+                                                              position of a level) completes
+``cov_len_32``                         ``brl_lpm_upd_chk``    an IPv4 route command of length 32 completes
+``cov_len_64``                         ``brl_lpm_upd_chk``    an IPv6 route command of length 64 completes
+``cov_len_128``                        ``brl_lpm_upd_chk``    a host route command completes
+``cov_collapse_one``                   ``brl_lpm_upd_chk``    a delete removes exactly one empty node
+``cov_collapse_several``               ``brl_lpm_upd_chk``    a delete removes two or more nodes
+``cov_host_cuckoo_move``               ``brl_lpm_upd_chk``    a host route add moves an entry
+``cov_delete_uses_reserve``            ``brl_alloc_chk``      a delete is given a reserve block
+``cov_alloc_waits_quarantine``         ``brl_alloc_chk``      an allocation waits for its bank's quarantine
+``cov_merge_left``                     ``brl_alloc_chk``      a release joins a free run on its left
+``cov_merge_right``                    ``brl_alloc_chk``      a release joins a free run on its right
+``cov_merge_both``                     ``brl_alloc_chk``      a release joins free runs on both sides
+``cov_page_whole_again``               ``brl_alloc_chk``      a release leaves its page wholly free
+``cov_out_of_memory``                  ``brl_alloc_chk``      an allocation answers out-of-memory
+``cov_reserve_refill``                 ``brl_alloc_chk``      an array leaving quarantine refills the
+                                                              reserve
+``cov_insert_free_slot``               ``brl_acl_upd_chk``    an add takes a free slot of a bucket
+``cov_insert_displace_1``              ``brl_acl_upd_chk``    an add places its rule after one move
+``cov_insert_displace_8``              ``brl_acl_upd_chk``    an add places its rule after eight moves
+``cov_insert_stash``                   ``brl_acl_upd_chk``    an add places its rule in the stash
+``cov_table_full``                     ``brl_acl_upd_chk``    an add finds no path and a full stash
+``cov_commit_during_displacement``     ``brl_acl_upd_chk``    an ACL commit waits behind a displacement
+``cov_cleanup_list``                   ``brl_acl_upd_chk``    cleanup runs from the written-bucket list
+``cov_cleanup_sweep``                  ``brl_acl_upd_chk``    cleanup sweeps the touched tuples
+``cov_stash_match``                    ``brl_acl_probe_chk``  a lookup matches a stash entry
+``cov_bucket_match_way0``              ``brl_acl_probe_chk``  a lookup matches an entry of way 0
+``cov_bucket_match_way1``              ``brl_acl_probe_chk``  a lookup matches an entry of way 1
+``cov_version_filtered``               ``brl_acl_probe_chk``  an entry with an equal key is not live in the
+                                                              lookup's version
+``cov_tuple_tie``                      ``brl_acl_probe_chk``  two tuples match with equal priority
+``cov_forced_bubble``                  ``brl_slot_arb_chk``   the arbiter forces an intake bubble
+``cov_result_fifo_full_backpressure``  ``brl_key_chk``        the result FIFO is full with ``res_ready`` low
+``cov_reset_mid_traffic``              ``brl_key_chk``        reset is asserted with lookups in flight
+``cov_host_hit_v6``                    ``brl_lpm_pipe_chk``   an IPv6 lookup hits a host route
+``cov_walk_host``                      ``brl_lpm_pipe_chk``   a walk of length 128 reads both host buckets
+``cov_res_lane_3``                     ``brl_lpm_pipe_chk``   a best match sits in lane 3 of its result word
+=====================================  =====================  ==============================================

@@ -9,10 +9,19 @@ set output_min 0
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
-# rst_n is asynchronous and only reaches the reset synchronizer, which times its own release.
-set_false_path -from [get_ports rst_n]
-
+# Port budget
+# A unit laid out alone gets the block's budget at its ports. Two units that
+# talk to each other could use 1,450 ps each of one clock this way, so paths
+# between units are timed in the whole-build synthesis and not in these runs.
 set_input_delay -max $input_max -clock clk [all_inputs -no_clocks]
 set_input_delay -min $input_min -clock clk [all_inputs -no_clocks]
 set_output_delay -max $output_max -clock clk [all_outputs]
 set_output_delay -min $output_min -clock clk [all_outputs]
+
+# The block's rst_n is asynchronous and reaches only the reset synchronizer,
+# which times its own release, so it has no path to time. A unit alone gets
+# its rst_n from that synchronizer's flop, so there the recovery and removal
+# checks of every flop stay in.
+if { [info exists ::env(DESIGN_NAME)] && $::env(DESIGN_NAME) == "brl_top" } {
+  set_false_path -from [get_ports rst_n]
+}

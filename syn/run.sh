@@ -20,6 +20,9 @@ fi
 export TMPDIR=/tmp
 export TERM=${TERM:-dumb}
 
+# make pnr runs two units at once on a shared machine
+export NUM_CORES=${NUM_CORES:-4}
+
 mkdir -p "$work"
 cd "$work"
 
@@ -35,6 +38,8 @@ case $step in
   pnr)
     flow finish
     BRL_STAGE=6_final flow run RUN_SCRIPT="$root/syn/timing.tcl"
+    "$root/syn/report.sh" "$work/reports/asap7/$nickname/base"
+    exec "$root/syn/signoff.sh" "$unit"
     ;;
   *)
     echo "syn: unknown step $step" >&2

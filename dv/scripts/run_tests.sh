@@ -79,7 +79,9 @@ wait
 run_one() {
   local bin=$1 log=$2
   shift 2
-  timeout "${RUN_TIMEOUT:-900}" "$bin" $PLUSARGS "$@" >"$log" 2>&1
+  # A build with coverage writes its data next to the log
+  timeout "${RUN_TIMEOUT:-900}" "$bin" $PLUSARGS "+verilator+coverage+file+${log%.log}.dat" "$@" \
+    >"$log" 2>&1
 }
 
 for unit in ${UNIT_TESTS:-}; do
