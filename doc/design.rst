@@ -176,6 +176,58 @@ macros drive their outputs on every enabled clock, writes included. Arrays of
 at most 4,096 bits are flops; larger ones tile the platform's SRAM macros when
 ``BRL_SYNTH_MACROS`` is defined and use a behavioral array otherwise.
 
+Physical plan
+-------------
+
+The small build comes to about 190,000 cells from ``make synth BUILD=small``,
+and a flow run here needs about 18 GB to place and route 60,000 cells, so the
+whole small build would need about 54 GB. We therefore lay out each unit of
+the small build alone. ``make pnr BUILD=small`` runs the stock OpenROAD flow on
+ASAP7 for every unit below, two at a time, and ``UNIT=brl_key`` picks one. The
+whole small build is synthesized and timed by ``make synth BUILD=small`` and
+its netlist runs the gate-level test, but it is not placed and routed. The
+large build goes through ``make synth BUILD=large`` only.
+
+Every run takes ``syn/config.mk`` and ``syn/constraint.sdc`` unchanged, with
+the unit as the top module. A unit contains its own RAMs and nothing of its
+neighbours, which it sees only as ports.
+
+=================  ==========================================================
+Run                Contents
+=================  ==========================================================
+``brl_key``        intake, credit counter, result FIFO (flops)
+``brl_slot_arb``   per-bank arbitration, forced bubble
+``brl_cmd``        command framing and decode, queues, completion merge,
+                   registers
+``brl_alloc``      page descriptors and list heads in their own RAM
+``brl_lpm_upd``    route engine and host-route engine
+``brl_lpm_pipe``   root table, node banks L0 to L15, result bank lanes, host
+                   ways, level logic
+``brl_acl_upd``    ACL engine, stashes, written-bucket list
+``brl_acl_probe``  ACL banks of every tuple, hashes, compares, priority tree
+=================  ==========================================================
+
+The floorplan is set by utilization, with 40% of the core for cells and
+macros, a placement density of 0.60 and a halo of 2 um around every macro.
+``brl_slot_arb``, ``brl_acl_upd`` and ``brl_acl_probe`` each have 30,000 to
+35,000 ports, because the bank accesses, the read data and the stash cross
+between them as flat buses. A core sized by their cells has room for fewer
+than 3,000 pins on its edge, so every run gets an empty ring of 80 um around
+the core and puts pins on every track of M4 to M7. The ring costs the other
+units only area, and it adds about 80 um of wire to every port.
+
+Every port has a maximum and a minimum delay against the 400 MHz clock. An
+input arrives at most 1,000 ps and at least 300 ps after the clock edge, and an
+output must be valid 1,000 ps before the next edge and may change from 0 ps.
+The minimum includes the insertion delay of the clock tree, because every
+input comes from a flop on that tree. The slow corner (WC) sets the setup
+figures and both corners are checked for hold. A unit laid out alone meets
+these budgets on its own, which does not show that two neighbours meet one
+clock together, so paths between units are covered by the timing of the whole
+small build in ``make synth``. ``syn/signoff.sh`` prints one line per unit from
+the flow's reports and fails a unit with a missing report, a negative slack at
+either corner, a router DRC violation or an unrouted net.
+
 Test plan
 ---------
 

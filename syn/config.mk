@@ -43,3 +43,12 @@ export ADDER_MAP_FILE :=
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# Pin ring
+# brl_slot_arb and the ACL units have 30K to 35K ports, which do not fit on the
+# edge of a core sized by its cells. Every run gets an empty ring of 80 um
+# around the core and puts pins on every track of two layer pairs.
+export CORE_MARGIN = 80
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks

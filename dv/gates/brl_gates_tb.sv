@@ -137,19 +137,19 @@ module brl_gates_tb;
 
   // Control outputs known
   // Data that a valid qualifies is checked only while that valid is high, because
-  // the data of an idle port may legally be unknown.
+  // the data of an idle port may legally be unknown. An unknown bit makes the XOR
+  // reduction unknown. We avoid $isunknown, which Icarus gets wrong on a
+  // concatenation.
   always @(negedge clk) begin
     if (checking_controls) begin
-      if ($isunknown(
-              {cmd_tready, cpl_tvalid, axil_awready, axil_wready, axil_bvalid, axil_arready,
-               axil_rvalid, req_ready, res_valid}
-          )) begin
+      if ((^{cmd_tready, cpl_tvalid, axil_awready, axil_wready, axil_bvalid, axil_arready,
+             axil_rvalid, req_ready, res_valid}) === 1'bx) begin
         report_reset_error("a ready or valid output is unknown");
-      end else if (cpl_tvalid && $isunknown({cpl_tlast, cpl_tdata})) begin
+      end else if (cpl_tvalid && (^{cpl_tlast, cpl_tdata}) === 1'bx) begin
         report_reset_error("a completion is unknown");
-      end else if (axil_bvalid && $isunknown(axil_bresp)) begin
+      end else if (axil_bvalid && (^axil_bresp) === 1'bx) begin
         report_reset_error("the write response is unknown");
-      end else if (axil_rvalid && $isunknown({axil_rresp, axil_rdata})) begin
+      end else if (axil_rvalid && (^{axil_rresp, axil_rdata}) === 1'bx) begin
         report_reset_error("the read response is unknown");
       end else if (!rst_n && (cmd_tready || cpl_tvalid || req_ready || res_valid)) begin
         report_reset_error("a ready or valid is high in reset");
@@ -364,7 +364,7 @@ module brl_gates_tb;
                          input logic [15:0] dport, input logic [7:0] proto,
                          input logic [7:0] src_length, input logic [7:0] dst_length,
                          input logic [4:0] dport_length, input logic proto_exact,
-                         input logic [15:0] priority, input logic [15:0] index,
+                         input logic [15:0] prio, input logic [15:0] index,
                          input logic [3:0] action);
     rule_tuple[rule_count] = tuple;
     rule_vrf[rule_count] = vrf;
@@ -382,7 +382,7 @@ module brl_gates_tb;
     rule_vrf_exact[rule_count] = 1'b1;
     rule_proto_exact[rule_count] = proto_exact;
     rule_dscp_exact[rule_count] = 1'b0;
-    rule_priority[rule_count] = priority;
+    rule_priority[rule_count] = prio;
     rule_index[rule_count] = index;
     rule_action[rule_count] = action;
     rule_active[rule_count] = 1'b0;
@@ -393,7 +393,7 @@ module brl_gates_tb;
     beats[0][23:8] = 16'(commands_sent);
     beats[0][27:24] = tuple;
     beats[0][39:28] = vrf;
-    beats[0][63:48] = priority;
+    beats[0][63:48] = prio;
     beats[0][79:64] = index;
     beats[0][83:80] = action;
     beats[0][95:88] = proto;
@@ -508,7 +508,7 @@ module brl_gates_tb;
     data = '0;
     while (data[0] !== 1'b1) begin
       register_read(REG_STATUS, data);
-      if ($isunknown(data[0])) begin
+      if (data[0] === 1'bx || data[0] === 1'bz) begin
         $display("gates: STATUS bit 0 is unknown");
         traffic_errors = traffic_errors + 1;
         data[0] = 1'b1;
