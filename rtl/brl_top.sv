@@ -184,7 +184,7 @@ module brl_top
   alloc_class_t                            alloc_cmd_largest_class;
   logic              [  ACTION_W-1:0]      cmd_default_action;
 
-  assign init_done = lpmupd_init_done & aclupd_init_done;
+  assign init_done  = lpmupd_init_done & aclupd_init_done;
 
   // Freed arrays still in quarantine are route update work too
   assign route_busy = lpmupd_busy | alloc_busy;
