@@ -75,10 +75,9 @@ the grant. A granted read returns its data on the bank's read data output
 client registers it then. The read data outputs are shared by the clients of a
 bank, which know by timing which cycle is theirs.
 
-The node banks and the result bank have two clients, ``brl_lpm_upd`` and
-``brl_alloc``, and the arbiter alternates between them when both wait. The root
-table and the host ways have one client, ``brl_lpm_upd``, and the ACL banks
-have one, ``brl_acl_upd``. A client can hold requests to several banks at once,
+The root table, the node banks, the result bank and the host ways have one
+client, ``brl_lpm_upd``, and the ACL banks have one, ``brl_acl_upd``. The
+allocator keeps its bookkeeping in its own RAMs and takes no bank slot. A client can hold requests to several banks at once,
 and they are granted independently, so different banks proceed in parallel.
 
 The result bank has four lanes of one 20-bit next hop, each a separate RAM with
@@ -133,22 +132,81 @@ whether it may refill the delete reserve. ``brl_lpm_upd`` sends the frees of a
 command's old arrays only after the clock in which its commit was performed,
 and sends its completion after them.
 
-Inside the allocator every bank keeps a free list per size with its head in
-flops, linked through the first word of each free block (the ``child_ptr``
-field of a node word, or the 20-bit lane of the block's first result slot; a
-link that points at its own block ends the list). The delete reserve comes
-from the reset state: reserve block ``s`` sits at word 1+2+...+(s-1), and the
-bump pointer starts behind the reserve (word 120 in a node bank, slot 435 in
-the result bank). An add takes its own size's list, then bump space, then the
-smallest larger free block, whose remainder goes onto its own list. A delete
-does the same, except that it takes its reserve block when its own size's list
-is empty. Taking the reserve first would make the refill split the delete's
-freed array, and a route that flaps would break every larger block into small
-ones. A block freed with ``refill`` set fills the largest missing reserve size
-that fits when it leaves quarantine, and the rest goes onto a list. A request
-that finds nothing while its bank has blocks in quarantine waits for them.
-``alloc_busy`` is high while a request or a release is in progress or a block
-is in quarantine, and ``STATUS`` reports it as route engine work.
+We cut every bank into pages of 32 granules (``PAGE_GRANULES``), where a
+granule is a node word or a result slot, and no array crosses a page. For every
+page the allocator keeps a free map with one bit per granule (set when free) and
+the start of its longest free run. The pages of a bank that have room sit on
+doubly linked lists by class, which is the length of the longest free run (1 to
+32). A full page is on no list. All of this lives in the allocator's own RAMs,
+which no lookup reads, so the allocator never needs a bank slot.
+
+==========  ===============  ===================================================
+RAM         Entries          Contents
+==========  ===============  ===================================================
+map         one per page     free map and start of the longest run (37 bits)
+next        one per page     valid and page of the next page on the list
+previous    one per page     valid and page of the previous page on the list
+head        bank x class     first page of each list
+reserve     bank x size      valid and pointer of each delete reserve block
+==========  ===============  ===================================================
+
+Pages are numbered across all banks, node banks first, so the small build has
+2,048 pages. A flop per bank and class says whether that list holds a page, and
+every bank has a fresh-page pointer: the pages at and above it are whole and on
+no list yet.
+
+An allocation of size n takes the smallest class at or above n that has a page
+in the bank, reads the head page of that list, and places the array at the
+start of the page's longest run. When no list fits, it takes the page at the
+fresh-page pointer. The new map then goes through a two-stage search for its
+longest run, and the page moves to the list of its new class. For example, a
+result page with slots 0 to 11 in use sits on list 20. An array of 5 slots goes
+to slot 12, and the page moves to list 15. A release sets the array's bits in
+the map, which merges it with any free neighbours, and moves the page up, so a
+page whose arrays have all gone is on list 32 again.
+
+Every operation is a fixed sequence of at most eleven clocks, with at most four
+accesses to any one RAM. The response is valid six clocks after the request is
+accepted (three for a fresh page, four for a reserve block), and the list moves
+finish before the next request is taken. Releases run whenever no request is
+waiting.
+
+A free enters an eight-entry quarantine FIFO with a stamp and reaches its map
+once ``QUARANTINE_CLOCKS`` have passed since it was accepted, or at once if the
+array was never linked. Free ready is low while the FIFO is full and in the
+clock of each response. An allocation that finds no page waits while the FIFO
+holds anything, running the releases as they ripen, and answers out-of-memory
+only when the FIFO is empty and still nothing fits. ``alloc_busy`` is high
+while a request or a release is in progress or a free is in the FIFO, and
+``STATUS`` reports it as route engine work.
+
+Every bank holds a delete reserve of one block of each size below its largest
+(1 to 15 words in a node bank, 1 to 29 slots in the result bank) as allocated
+runs that adds never see. After reset the blocks are laid out largest first,
+each in the first page with room. This fills a node bank up to word 120 and the
+result bank up to slot 435 with only the last page short, and that page goes on
+the list of its free run. A delete request below the largest size gets the
+reserve block of its size. A delete shrinks its array by exactly one granule,
+so when a free with ``refill`` set leaves quarantine the reserve takes back the
+block one granule shorter from the front of the array, if that block is
+missing, and the last granule is released. A delete that finds its block
+missing waits for that refill, which is already in the FIFO because the route
+engine completes a command only after its frees are accepted. Should the FIFO
+empty with the block still missing, the delete is served like an add.
+
+After reset the allocator writes the reserve table and the maps of the reserve
+pages, one bank and size per clock (544 clocks), with request and free ready
+low. That ends before the route engine has cleared the host ways (1,024 clocks
+in the small build), so ``init_done`` does not wait for the allocator.
+
+The free count of a bank (``alloc_cmd_free_words``) counts the granules that
+are in no live array, so quarantined and reserve granules count as free. It
+drops when a response is sent and rises when a free is accepted. Beside it,
+``alloc_cmd_largest_class`` gives the largest class that has a page, 32 while a
+whole page remains and 0 when no page has a free granule. A full bank therefore
+still shows its reserve in the free count, while its largest class reads 0.
+Pages still fragment (a page of scattered single free granules is class 1), and
+the largest class tells a fragmented bank from a full one.
 
 ACL engine and probe
 --------------------

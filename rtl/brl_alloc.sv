@@ -29,7 +29,6 @@ module brl_alloc
   localparam int OFFSET_W = $clog2(PAGE_GRANULES);
   localparam int LOCAL_PAGE_W = ALLOC_PTR_W - OFFSET_W;
   localparam int FRESH_W = LOCAL_PAGE_W + 1;
-  localparam int FREE_W = ALLOC_PTR_W + 1;
   localparam int HEAD_DEPTH = ALLOC_BANKS * PAGE_GRANULES;
   localparam int HEAD_AW = $clog2(HEAD_DEPTH);
 
@@ -210,15 +209,9 @@ module brl_alloc
   logic                                       moving;
 
   // Bank state
-  logic              [     PAGE_GRANULES-1:0] class_vec_q    [ALLOC_BANKS];
-  logic              [           FRESH_W-1:0] fresh_pages    [ALLOC_BANKS];
-  logic              [            FREE_W-1:0] free_counts    [ALLOC_BANKS];
-  logic              [           CLASS_W-1:0] largest_q      [ALLOC_BANKS];
   logic              [     PAGE_GRANULES-1:0] class_vec;
-  logic              [     PAGE_GRANULES-1:0] class_vec_next;
   logic              [           FRESH_W-1:0] fresh;
   logic                                       fresh_left;
-  logic              [           FRESH_W-1:0] fresh_end;
   logic              [            PAGE_W-1:0] first_page;
   logic                                       class_set;
   logic                                       class_clear;
@@ -352,21 +345,13 @@ module brl_alloc
   end
 
   always_comb begin
-    class_vec  = '0;
-    fresh      = '0;
     first_page = '0;
-    fresh_end  = '0;
     for (int b = 0; b < ALLOC_BANKS; b++) begin
       if (int'(bank) == b) begin
-        class_vec  = class_vec_q[b];
-        fresh      = fresh_pages[b];
         first_page = PAGE_W'(BANK_FIRST_PAGE[b]);
-        fresh_end  = FRESH_W'(BANK_PAGES[b]);
       end
     end
   end
-
-  assign fresh_left = fresh != fresh_end;
 
   // Smallest class at or above the size
   always_comb begin
@@ -739,88 +724,34 @@ module brl_alloc
     end
   end
 
-  // Class lists, fresh pages and the largest class of every bank
-  logic [FRESH_W-1:0] fresh_next;
-  logic [CLASS_W-1:0] largest_next;
-
-  assign fresh_next = fresh + FRESH_W'(fresh_take);
-
-  always_comb begin
-    class_vec_next = class_vec;
-    if (class_set) begin
-      class_vec_next[class_index] = 1'b1;
-    end
-    if (class_clear) begin
-      class_vec_next[class_index] = 1'b0;
-    end
-    largest_next = '0;
-    for (int i = 0; i < PAGE_GRANULES; i++) begin
-      if (class_vec_next[i]) begin
-        largest_next = CLASS_W'(i + 1);
-      end
-    end
-    if (fresh_next != fresh_end) begin
-      largest_next = CLASS_W'(PAGE_GRANULES);
-    end
-  end
-
-  for (genvar b = 0; b < ALLOC_BANKS; b++) begin : g_bank
-    localparam int BANK_FRESH_W = $clog2(BANK_PAGES[b] + 1);
-
-    logic [BANK_FRESH_W-1:0] bank_fresh_q;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        class_vec_q[b] <= '0;
-        bank_fresh_q   <= BANK_FRESH_W'(b == RES_BANK ? RES_RESERVE_PAGES : NODE_RESERVE_PAGES);
-        largest_q[b]   <= CLASS_W'(PAGE_GRANULES);
-      end else if (int'(bank) == b && (class_set || class_clear || fresh_take)) begin
-        class_vec_q[b] <= class_vec_next;
-        bank_fresh_q   <= BANK_FRESH_W'(fresh_next);
-        largest_q[b]   <= largest_next;
-      end
-    end
-
-    assign fresh_pages[b] = FRESH_W'(bank_fresh_q);
-    assign alloc_cmd_largest_class[b] = largest_q[b];
-  end
-
-  // Free granules, counted out at the response and back in at the free
-  logic                    count_take;
-  logic [ALLOC_BANK_W-1:0] count_bank;
-  logic [      FREE_W-1:0] count_now;
-  logic [      FREE_W-1:0] count_next;
+  // Class lists, fresh pages and free counts
+  logic count_take;
 
   assign count_take = rsp_valid_q && rsp_q.ok;
-  assign count_bank = count_take ? req_q.bank : lpmupd_alloc_free.bank;
 
-  always_comb begin
-    count_now = '0;
-    for (int b = 0; b < ALLOC_BANKS; b++) begin
-      if (int'(count_bank) == b) begin
-        count_now = free_counts[b];
-      end
-    end
-    count_next = count_take ? count_now - FREE_W'(req_q.size)
-                            : count_now + FREE_W'(lpmupd_alloc_free.size);
-  end
-
-  for (genvar b = 0; b < ALLOC_BANKS; b++) begin : g_count
-    localparam int BANK_FREE_W = $clog2(bank_granules(b) + 1);
-
-    logic [BANK_FREE_W-1:0] bank_free_q;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        bank_free_q <= BANK_FREE_W'(bank_granules(b));
-      end else if ((count_take || free_accept) && int'(count_bank) == b) begin
-        bank_free_q <= BANK_FREE_W'(count_next);
-      end
-    end
-
-    assign free_counts[b] = FREE_W'(bank_free_q);
-    assign alloc_cmd_free_words[b] = COUNT_W'(bank_free_q);
-  end
+  brl_alloc_bank #(
+      .NODE_FIRST_FRESH(NODE_RESERVE_PAGES),
+      .RES_FIRST_FRESH (RES_RESERVE_PAGES)
+  ) u_bank (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .bank                   (bank),
+      .class_set              (class_set),
+      .class_clear            (class_clear),
+      .class_index            (class_index),
+      .fresh_take             (fresh_take),
+      .class_vec              (class_vec),
+      .fresh                  (fresh),
+      .fresh_left             (fresh_left),
+      .take_valid             (count_take),
+      .take_bank              (req_q.bank),
+      .take_size              (req_q.size),
+      .give_valid             (free_accept),
+      .give_bank              (lpmupd_alloc_free.bank),
+      .give_size              (lpmupd_alloc_free.size),
+      .alloc_cmd_free_words   (alloc_cmd_free_words),
+      .alloc_cmd_largest_class(alloc_cmd_largest_class)
+  );
 
   // RAMs
   brl_ram_1rw #(
