@@ -40,13 +40,13 @@ record() {
 # file is compiled with optimization. The test program keeps each test in its
 # own process, so no generated function grows past what gcc handles at -O2.
 build() {
-  local dir=$1 top=$2
-  shift 2
+  local dir=$1 top=$2 jobs=$3
+  shift 3
   rm -rf "$dir" "$dir.ok" "$dir.failed"
   mkdir -p "$dir"
   if verilator $SIM_FLAGS $DEFINES --main --exe --timing --top-module "$top" --Mdir "$dir" \
       -o "V$top" "$@" >"$dir.build.log" 2>&1 &&
-    make -C "$dir" -f "V$top.mk" -j "${JOBS:-4}" OPT_FAST="${OPT_FAST:--O2}" \
+    make -C "$dir" -f "V$top.mk" -j "$jobs" OPT_FAST="${OPT_FAST:--O2}" \
       OPT_SLOW="${OPT_SLOW:--O1}" OPT_GLOBAL="${OPT_GLOBAL:--O2}" "V$top" >>"$dir.build.log" 2>&1; then
     touch "$dir.ok"
     return
@@ -54,12 +54,13 @@ build() {
   touch "$dir.failed"
 }
 
-# Builds, all at once
+# Builds, all at once. The unit testbenches are small, so each compiles on one job
+# beside the top-level testbench.
 for unit in ${UNIT_TESTS:-}; do
-  build "$OUT/unit/$unit" "tb_$unit" -f "dv/unit/$unit/$unit.f" &
+  build "$OUT/unit/$unit" "tb_$unit" 1 -f "dv/unit/$unit/$unit.f" &
 done
 if [ -n "${TOP_TESTS:-}" ]; then
-  build "$OUT/tb" brl_tb -f "$RTL_F" dv/sva/*.sv -f dv/tb/brl_tb.f &
+  build "$OUT/tb" brl_tb "${JOBS:-4}" -f "$RTL_F" dv/sva/*.sv -f dv/tb/brl_tb.f &
 fi
 wait
 
