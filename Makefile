@@ -63,19 +63,21 @@ elab:
 
 # SymbiYosys proofs at small sizes, run in parallel. A proof that fails, times
 # out or cannot start fails the target.
-FORMAL_PROOFS ?= brl_key brl_slot_arb brl_cmd
+FORMAL_PROOFS ?= brl_key brl_slot_arb brl_cmd brl_acl_move brl_free_list
 FORMAL_TIMEOUT ?= 600
 
 formal:
 	@command -v sby >/dev/null || { echo "formal: sby not found"; exit 1; }
 	@mkdir -p build/formal
 	@for p in $(FORMAL_PROOFS); do \
-	  ( cd dv/formal && timeout $(FORMAL_TIMEOUT) sby -f -d ../../build/formal/$$p $$p.sby \
+	  rm -rf build/formal/$$p build/formal/$${p}_*; \
+	  ( cd dv/formal && timeout $(FORMAL_TIMEOUT) sby -f --prefix ../../build/formal/$$p $$p.sby \
 	    >../../build/formal/$$p.log 2>&1; echo $$? >../../build/formal/$$p.rc ) & \
 	done; wait; \
 	fail=0; \
 	for p in $(FORMAL_PROOFS); do \
-	  if [ "$$(cat build/formal/$$p.rc 2>/dev/null)" = 0 ] && grep -q "DONE (PASS" build/formal/$$p.log; then \
+	  if [ "$$(cat build/formal/$$p.rc 2>/dev/null)" = 0 ] && grep -q "DONE (PASS" build/formal/$$p.log \
+	      && ! grep "DONE (" build/formal/$$p.log | grep -qv "DONE (PASS"; then \
 	    echo "PASS  $$p"; \
 	  else \
 	    echo "FAIL  $$p (build/formal/$$p.log)"; fail=1; \

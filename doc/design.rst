@@ -177,3 +177,57 @@ clock after an enabled read. Clients take it in that clock only, because the
 macros drive their outputs on every enabled clock, writes included. Arrays of
 at most 4,096 bits are flops; larger ones tile the platform's SRAM macros when
 ``BRL_SYNTH_MACROS`` is defined and use a behavioral array otherwise.
+
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys harnesses in ``dv/formal`` in parallel and
+fails when any proof fails, stays undecided or cannot start. A harness drives
+the unit's inputs freely, under only the assumptions given below, and states
+its property as immediate assertions, because Yosys takes no implications or
+sequences in a proof. The same property is written as concurrent SVA in a
+bound checker, so every simulation checks it as well.
+
+The ordering proofs follow one marked item. The solver may set bit 0 of the
+tag of any one lookup or command, and the harness counts the items that must
+leave before it. The proof shows that the marked item leaves exactly once, and
+exactly when that count reaches zero, which rules out a lost, duplicated or
+reordered item at every position. The k-induction proofs carry helper
+assertions that tie the harness counts to the unit's queues (for example, the
+mark is in exactly one of the intake register, the pipe stand-in, a head flop,
+the pair being read, a RAM pair or the lone entry of ``brl_key_fifo``). These
+helpers name internal signals and must follow a change to those queues.
+
+The proofs of the ACL moves and of the free lists use the formal size of
+``brl_pkg`` (``BRL_BUILD_FORMAL``: four tuples of two buckets per way, 64-word
+node banks, a 64-word result bank). The other proofs use the small build.
+
+=====================  ====================================================  ==================  ==============================
+Proof                  Property                                              Engine              Depth
+=====================  ====================================================  ==================  ==============================
+``brl_key``            No result is lost, duplicated or reordered, and a     smtbmc (bitwuzla),  unbounded
+                       lookup is accepted only while the result FIFO has     k-induction
+                       room for it and every lookup in flight
+``brl_slot_arb``       No update is granted a slot that the pipe uses, at    smtbmc (bitwuzla),  unbounded
+                       most one client per bank, no 32 lookups in a row      k-induction
+                       while update work waits, and a request at a bank
+                       read in cycle s is granted within 33 + s clocks
+``brl_cmd``            Every framed packet completes exactly once, in        abc pdr             unbounded
+                       order
+``brl_acl_move``       A rule live in the version a lookup samples matches   smtbmc (bitwuzla)   bounded, see below
+                       that lookup, from its add to its delete, moves
+                       included
+``brl_free_list``      No granule handed out again is read by a lookup or    abc pdr             not closed, see below
+                       walk that was in flight when it was handed out
+=====================  ====================================================  ==================  ==============================
+
+The ``brl_key`` harness replaces ``brl_lpm_pipe`` by a stand-in that returns
+lookups in order after any number of clocks, which includes the fixed depth of
+the real pipe. The ``brl_cmd`` harness answers each engine's commands in the
+order it took them, after any number of clocks and with any status. The
+``brl_slot_arb`` harness takes the bank use of the pipe from the stage plan of
+``brl_pkg``, where a lookup may leave any bank idle. It assumes that the
+allocator's bank client stays idle, because the allocator keeps its lists in
+its own RAM, and that a walk never reads a bank at which the route engine
+itself waits. The bound 33 + s is a bubble period, plus s clocks for the bubble
+to reach the bank, plus one for the bubble register.

@@ -14,6 +14,15 @@ package brl_pkg;
       32768, 16384, 16384, 65536, 16384, 16384, 16384, 16384
   };
   localparam bit BUILD_LARGE = 1'b1;
+`elsif BRL_BUILD_FORMAL
+  // Proof harnesses only: four tuples of two buckets per way, tiny route banks
+  localparam int NUM_VRF = 16;
+  localparam int NUM_TUPLES = 4;
+  localparam int ACL_BUCKETS = 2;
+  localparam int HOST_BUCKETS = 4;
+  localparam int RES_WORDS = 64;
+  localparam int LEVEL_DEPTH[16] = '{default: 64};
+  localparam bit BUILD_LARGE = 1'b0;
 `else
   localparam int NUM_VRF = 256;
   localparam int NUM_TUPLES = 8;
