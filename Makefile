@@ -18,7 +18,7 @@ SIM_FLAGS := --assert -Wall -Wno-fatal --x-assign unique --x-initial unique -O2 
 TOP_TESTS ?= $(shell cat dv/tests/ci_tests.txt 2>/dev/null)
 UNIT_TESTS ?= $(shell cat dv/unit/ci_units.txt 2>/dev/null)
 
-.PHONY: all lint test elab synth pnr perf mutants clean
+.PHONY: all lint test test-builds elab synth pnr gates coverage perf mutants formal clean
 
 all: lint test elab
 
@@ -38,17 +38,29 @@ test:
 	@BUILD=$(BUILD) SEED=$(SEED) JOBS=$(JOBS) SIM_FLAGS="$(SIM_FLAGS)" \
 	  UNIT_TESTS="$(UNIT_TESTS)" TOP_TESTS="$(TOP_TESTS)" dv/scripts/run_tests.sh
 
-# Long tests outside CI: figures on the large build, allocator wear on the small
-PERF_SMALL ?= route_flap rotated_fill perf_acl_load
-PERF_LARGE ?= perf_route_mix perf_acl_load cap_host cap_acl cap_v6_48
+# Both builds at once, each with half the jobs; the count lines close the output
+test-builds:
+	@mkdir -p build; pids=""; \
+	for b in $(BUILDS); do \
+	  $(MAKE) --no-print-directory test BUILD=$$b SEED=$(SEED) JOBS=$$(( ($(JOBS) + 1) / 2 )) \
+	    >build/test-$$b.log 2>&1 & pids="$$pids $$!"; \
+	done; \
+	status=0; for pid in $$pids; do wait $$pid || status=1; done; \
+	for b in $(BUILDS); do grep -v "^test-" build/test-$$b.log; done; \
+	for b in $(BUILDS); do grep "^test-" build/test-$$b.log || { echo "test-$$b: no count line"; status=1; }; done; \
+	exit $$status
+
+# Long tests outside CI: figures and capacity on the large build, allocator wear on the small
+PERF_SMALL ?= route_flap rotated_fill route_churn perf_acl_load
+PERF_LARGE ?= cap_routes cap_v6_48 perf_route_mix cap_host perf_acl_load cap_acl
 
 perf:
-	@BUILD=small SEED=$(SEED) JOBS=$(JOBS) SIM_FLAGS="$(SIM_FLAGS)" UNIT_TESTS="" \
+	@BUILD=large SEED=$(SEED) JOBS=$(JOBS) SIM_FLAGS="$(SIM_FLAGS)" UNIT_TESTS="" \
+	  TOP_TESTS="$(PERF_LARGE)" EXTRA_PLUSARGS="+WATCHDOG=1000000000" RUN_TIMEOUT=28800 \
+	  OUT_DIR=build/perf-large dv/scripts/run_tests.sh; \
+	BUILD=small SEED=$(SEED) JOBS=$(JOBS) SIM_FLAGS="$(SIM_FLAGS)" UNIT_TESTS="" \
 	  TOP_TESTS="$(PERF_SMALL)" EXTRA_PLUSARGS="+WATCHDOG=100000000" RUN_TIMEOUT=14400 \
-	  dv/scripts/run_tests.sh; \
-	BUILD=large SEED=$(SEED) JOBS=$(JOBS) SIM_FLAGS="$(SIM_FLAGS)" UNIT_TESTS="" \
-	  TOP_TESTS="$(PERF_LARGE)" EXTRA_PLUSARGS="+WATCHDOG=1000000000" RUN_TIMEOUT=14400 \
-	  dv/scripts/run_tests.sh
+	  OUT_DIR=build/perf-small dv/scripts/run_tests.sh
 
 elab:
 	@for b in $(BUILDS); do \
@@ -61,19 +73,65 @@ elab:
 	  echo "elab: $$b clean"; \
 	done
 
+# SymbiYosys proofs at small sizes, run in parallel. A proof that fails, times
+# out or cannot start fails the target.
+FORMAL_PROOFS ?= brl_key brl_slot_arb brl_cmd brl_acl_move brl_free_list
+FORMAL_TIMEOUT ?= 600
+
+formal:
+	@command -v sby >/dev/null || { echo "formal: sby not found"; exit 1; }
+	@mkdir -p build/formal
+	@for p in $(FORMAL_PROOFS); do \
+	  rm -rf build/formal/$$p build/formal/$${p}_*; \
+	  ( cd dv/formal && timeout $(FORMAL_TIMEOUT) sby -f --prefix ../../build/formal/$$p $$p.sby \
+	    >../../build/formal/$$p.log 2>&1; echo $$? >../../build/formal/$$p.rc ) & \
+	done; wait; \
+	fail=0; \
+	for p in $(FORMAL_PROOFS); do \
+	  if [ "$$(cat build/formal/$$p.rc 2>/dev/null)" = 0 ] && grep -q "DONE (PASS" build/formal/$$p.log \
+	      && ! grep "DONE (" build/formal/$$p.log | grep -qv "DONE (PASS"; then \
+	    echo "PASS  $$p"; \
+	  else \
+	    echo "FAIL  $$p (build/formal/$$p.log)"; fail=1; \
+	  fi; \
+	done; \
+	exit $$fail
+
 # Deliberate one-line test bugs, each run on a copy of rtl/ against its unit test
 MUTANT_UNITS ?= keyarb pipe probe acl_upd cmd
 
 mutants:
 	@python3 dv/scripts/mutants.py run --units $(MUTANT_UNITS)
 
+# Without UNIT, make pnr lays out every unit alone, two at a time, smallest first
+PNR_UNITS := brl_slot_arb brl_key brl_cmd brl_alloc brl_lpm_upd brl_lpm_pipe brl_acl_upd \
+	brl_acl_probe
+PNR_JOBS ?= 2
+ifeq ($(origin UNIT),undefined)
+PNR_LIST := $(PNR_UNITS)
+else
+PNR_LIST := $(UNIT)
+endif
 UNIT ?= brl_top
 
 synth:
 	@BUILD=$(BUILD) UNIT=$(UNIT) syn/run.sh synth
 
 pnr:
-	@BUILD=$(BUILD) UNIT=$(UNIT) syn/run.sh pnr
+	@mkdir -p $(OUT)/logs
+	@printf '%s\n' $(PNR_LIST) | xargs -P $(PNR_JOBS) -I{} sh -c \
+	  'BUILD=$(BUILD) UNIT={} syn/run.sh pnr >$(OUT)/logs/pnr_{}.log 2>&1 || \
+	    echo "pnr: {} failed, see $(OUT)/logs/pnr_{}.log"'
+	@BUILD=$(BUILD) syn/signoff.sh $(PNR_LIST)
+
+# Gate-level run of the netlist from make synth BUILD=small
+gates:
+	@dv/gates/gates.sh
+
+# Line, branch and cover-point coverage of the CI tests
+coverage:
+	@SEED=$(SEED) JOBS=$(JOBS) SIM_FLAGS="$(SIM_FLAGS)" UNIT_TESTS="$(UNIT_TESTS)" \
+	  TOP_TESTS="$(TOP_TESTS)" dv/scripts/coverage.sh
 
 clean:
 	rm -rf build

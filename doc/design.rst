@@ -23,13 +23,15 @@ Cycle                     Route path
 1                         root word registered, host hash of {VRF, dst} registered
 1                         host ways accessed (IPv6 lookups and /128 walks only)
 2                         root decode, the /0 becomes the first best match,
-                          level-0 bank accessed with the root's node pointer
+                          host buckets compared straight off the way outputs
+                          (a host hit is the final best match), level-0 bank
+                          accessed with the root's node pointer
 3 + 2L                    level L word registered (L = 0..15)
 4 + 2L                    level L search: longest of the four candidate lengths,
                           result slot and child address, level L+1 accessed
 34                        result bank accessed with the best slot
-35                        result lane selected, host hit overrides the trie,
-                          merged with the ACL result, result register loaded
+35                        result lane selected, merged with the ACL result,
+                          result register loaded
 36                        result presented to ``brl_key``
 ========================  =======================================================
 
@@ -40,14 +42,30 @@ cycle. The lookup latency seen at the ports is ``LOOKUP_LATENCY`` (37) clocks:
 a request accepted in the clock before cycle 0 has its result valid in cycle 36,
 when the result FIFO is empty and the result port is ready.
 
-The ACL path hashes the masked key of every tuple in cycle 0 and registers the
-bank addresses. It reads both banks of every tuple in cycle 1 and registers the
-stash of every tuple at the end of cycle 1, so the stash is sampled at the same
-point as the banks. The compares, the version filter and the priority reduction
-follow in pipeline stages, and every lookup is past all of them by cycle
-``STG_ACL_ACC + ACL_DRAIN_CLOCKS``. A delay line brings the ACL result to cycle
-35, where ``brl_lpm_pipe`` merges it (``probe_pipe_result``). An ACL miss
-carries the default action from the control register.
+The ACL path runs beside the route path in ``brl_acl_probe``:
+
+=====  ==========================================================================
+Cycle  ACL path
+=====  ==========================================================================
+0      key masked with every tuple's mask, both bucket addresses of every tuple
+       hashed and registered
+1      both banks of every tuple accessed
+2      bucket entries compared on the bank outputs and stash entries on the
+       flops of ``brl_acl_upd``, the live bit of the lookup's version ANDed into
+       each match, and match, priority, rule and action of every entry
+       registered
+3      one match per tuple, best of each group of four tuples registered
+4      best of the groups, delay line loaded
+35     ACL result merged by ``brl_lpm_pipe`` (``probe_pipe_result``)
+=====  ==========================================================================
+
+Note that the stash is sampled one clock after the banks. A lookup that
+accesses the banks in cycle t sees every bank write performed before cycle t
+and the stash as it stands in cycle t+1, which holds every stash write enabled
+in cycle t or earlier. The clearing rule under "ACL engine and probe" keeps a
+moved rule visible across this offset. Every lookup is past the compare by
+cycle ``STG_ACL_ACC + ACL_DRAIN_CLOCKS``. An ACL miss carries the default
+action from the control register.
 
 ``brl_key`` samples the active ACL version when it accepts a lookup and checks
 the VRF range there. An out-of-range VRF gives a route miss, an ACL miss with
@@ -75,10 +93,9 @@ the grant. A granted read returns its data on the bank's read data output
 client registers it then. The read data outputs are shared by the clients of a
 bank, which know by timing which cycle is theirs.
 
-The node banks and the result bank have two clients, ``brl_lpm_upd`` and
-``brl_alloc``, and the arbiter alternates between them when both wait. The root
-table and the host ways have one client, ``brl_lpm_upd``, and the ACL banks
-have one, ``brl_acl_upd``. A client can hold requests to several banks at once,
+The root table, the node banks, the result bank and the host ways have one
+client, ``brl_lpm_upd``, and the ACL banks have one, ``brl_acl_upd``. The
+allocator keeps its bookkeeping in its own RAMs and takes no bank slot. A client can hold requests to several banks at once,
 and they are granted independently, so different banks proceed in parallel.
 
 The result bank has four lanes of one 20-bit next hop, each a separate RAM with
@@ -111,7 +128,7 @@ result and takes no credit, and the ACL banks do not see it.
 The pipe reports what a walk reads: the root entry in cycle 2
 (``pipe_lpmupd_walk_root``), every node word with its level and address in
 cycle 4 + 2L (``pipe_lpmupd_walk_node``), both host buckets with their
-addresses in cycle 3 (``pipe_lpmupd_walk_host``), and ``pipe_lpmupd_walk_done``
+addresses in cycle 2 (``pipe_lpmupd_walk_host``), and ``pipe_lpmupd_walk_done``
 in cycle 36. ``brl_lpm_upd`` keeps at most one walk in flight.
 
 Route engine and allocator
@@ -121,6 +138,43 @@ Route engine and allocator
 handshake (``route_cmd_t``, addresses already normalized and host bits beyond
 the length cleared). The engine runs one command at a time and answers with
 ``lpmupd_cmd_done_valid`` and a status, held until ``cmd_lpmupd_done_ready``.
+
+A command walks, plans, reserves every new array, writes the new arrays,
+commits with one word write, and then frees the old arrays. While the walk
+runs, the planner (``brl_lpm_plan``) keeps only two node words: the deepest one
+on the path, and the deepest one above the target that would survive a
+collapse (it holds a prefix or at least two children). The address of every
+node on the path goes into the engine's pointer register for that bank, where
+a collapse later finds the single-word arrays it frees. Two registered steps
+after the walk give the status, the banks to reserve and free, the one array
+to copy and the commit word. No node word on the path is read twice.
+
+The one array copy (``brl_lpm_copy``) is streamed. For each word of the new
+array we read the old word that feeds it and write it to the new array, with
+the new entry written at its rank on an add and the removed one skipped on a
+delete. A result array may start in any lane, in its old place and in its new
+one, so a new result word can draw on two old words. The copy therefore keeps
+the last two old words it read and reads the next one only when the new word
+needs it. A copy of n words costs about n reads and n writes in its bank. The
+single-word nodes and the one-slot result array of a new path go to their own
+banks at the same time, and the commit waits until every one of these writes
+has been performed. The engine assumes only that an array it reserves is
+contiguous (words in a node bank, slots in the result bank), which holds
+because no array crosses a page.
+
+Host routes (``brl_lpm_host``) take only the two bucket addresses from the
+walk. The engine reads both buckets and compares them one entry per clock, so
+one comparator serves all eight entries. An add or delete then changes one
+entry of a bucket and writes the bucket back. The way-1 bucket is still held
+after the compare, and a way-0 bucket is read again with the entry merged in
+as the read data is registered. When both buckets are full, the search
+follows one path of at most ``MOVE_BOUND`` moves and keeps only the bucket
+index and slot of each step. The moves then run from the free end backwards.
+Each move reads the bucket the entry leaves, then the bucket it enters with
+the entry merged in, and writes that bucket. The old copy is overwritten only
+by the next move, which starts after the write of the new copy was performed,
+so the entry can be found at every clock. After reset the same module clears
+both host ways.
 
 The allocator serves one request at a time (``alloc_req_t``: bank 0 to 15 for
 the node banks, 16 for the result bank, a size in words or slots, and whether a
@@ -133,22 +187,81 @@ whether it may refill the delete reserve. ``brl_lpm_upd`` sends the frees of a
 command's old arrays only after the clock in which its commit was performed,
 and sends its completion after them.
 
-Inside the allocator every bank keeps a free list per size with its head in
-flops, linked through the first word of each free block (the ``child_ptr``
-field of a node word, or the 20-bit lane of the block's first result slot; a
-link that points at its own block ends the list). The delete reserve comes
-from the reset state: reserve block ``s`` sits at word 1+2+...+(s-1), and the
-bump pointer starts behind the reserve (word 120 in a node bank, slot 435 in
-the result bank). An add takes its own size's list, then bump space, then the
-smallest larger free block, whose remainder goes onto its own list. A delete
-does the same, except that it takes its reserve block when its own size's list
-is empty. Taking the reserve first would make the refill split the delete's
-freed array, and a route that flaps would break every larger block into small
-ones. A block freed with ``refill`` set fills the largest missing reserve size
-that fits when it leaves quarantine, and the rest goes onto a list. A request
-that finds nothing while its bank has blocks in quarantine waits for them.
-``alloc_busy`` is high while a request or a release is in progress or a block
-is in quarantine, and ``STATUS`` reports it as route engine work.
+We cut every bank into pages of 32 granules (``PAGE_GRANULES``), where a
+granule is a node word or a result slot, and no array crosses a page. For every
+page the allocator keeps a free map with one bit per granule (set when free) and
+the start of its longest free run. The pages of a bank that have room sit on
+doubly linked lists by class, which is the length of the longest free run (1 to
+32). A full page is on no list. All of this lives in the allocator's own RAMs,
+which no lookup reads, so the allocator never needs a bank slot.
+
+==========  ===============  ===================================================
+RAM         Entries          Contents
+==========  ===============  ===================================================
+map         one per page     free map and start of the longest run (37 bits)
+next        one per page     valid and page of the next page on the list
+previous    one per page     valid and page of the previous page on the list
+head        bank x class     first page of each list
+reserve     bank x size      valid and pointer of each delete reserve block
+==========  ===============  ===================================================
+
+Pages are numbered across all banks, node banks first, so the small build has
+2,048 pages. A flop per bank and class says whether that list holds a page, and
+every bank has a fresh-page pointer: the pages at and above it are whole and on
+no list yet.
+
+An allocation of size n takes the smallest class at or above n that has a page
+in the bank, reads the head page of that list, and places the array at the
+start of the page's longest run. When no list fits, it takes the page at the
+fresh-page pointer. The new map then goes through a two-stage search for its
+longest run, and the page moves to the list of its new class. For example, a
+result page with slots 0 to 11 in use sits on list 20. An array of 5 slots goes
+to slot 12, and the page moves to list 15. A release sets the array's bits in
+the map, which merges it with any free neighbours, and moves the page up, so a
+page whose arrays have all gone is on list 32 again.
+
+Every operation is a fixed sequence of at most eleven clocks, with at most four
+accesses to any one RAM. The response is valid six clocks after the request is
+accepted (three for a fresh page, four for a reserve block), and the list moves
+finish before the next request is taken. Releases run whenever no request is
+waiting.
+
+A free enters an eight-entry quarantine FIFO with a stamp and reaches its map
+once ``QUARANTINE_CLOCKS`` have passed since it was accepted, or at once if the
+array was never linked. Free ready is low while the FIFO is full and in the
+clock of each response. An allocation that finds no page waits while the FIFO
+holds anything, running the releases as they ripen, and answers out-of-memory
+only when the FIFO is empty and still nothing fits. ``alloc_busy`` is high
+while a request or a release is in progress or a free is in the FIFO, and
+``STATUS`` reports it as route engine work.
+
+Every bank holds a delete reserve of one block of each size below its largest
+(1 to 15 words in a node bank, 1 to 29 slots in the result bank) as allocated
+runs that adds never see. After reset the blocks are laid out largest first,
+each in the first page with room. This fills a node bank up to word 120 and the
+result bank up to slot 435 with only the last page short, and that page goes on
+the list of its free run. A delete request below the largest size gets the
+reserve block of its size. A delete shrinks its array by exactly one granule,
+so when a free with ``refill`` set leaves quarantine the reserve takes back the
+block one granule shorter from the front of the array, if that block is
+missing, and the last granule is released. A delete that finds its block
+missing waits for that refill, which is already in the FIFO because the route
+engine completes a command only after its frees are accepted. Should the FIFO
+empty with the block still missing, the delete is served like an add.
+
+After reset the allocator writes the reserve table and the maps of the reserve
+pages, one bank and size per clock (544 clocks), with request and free ready
+low. That ends before the route engine has cleared the host ways (1,024 clocks
+in the small build), so ``init_done`` does not wait for the allocator.
+
+The free count of a bank (``alloc_cmd_free_words``) counts the granules that
+are in no live array, so quarantined and reserve granules count as free. It
+drops when a response is sent and rises when a free is accepted. Beside it,
+``alloc_cmd_largest_class`` gives the largest class that has a page, 32 while a
+whole page remains and 0 when no page has a free granule. A full bank therefore
+still shows its reserve in the free count, while its largest class reads 0.
+Pages still fragment (a page of scattered single free granules is class 1), and
+the largest class tells a fragmented bank from a full one.
 
 ACL engine and probe
 --------------------
@@ -157,6 +270,143 @@ ACL engine and probe
 drives them to the probe. It reads and writes the bucket banks through the
 arbiter like the route engine. It owns the active version bit, which it flips
 in a clock of its choosing between two lookups, and ``brl_key`` samples it.
+
+The probe keeps no copy of a bucket or of the stash. It compares the four
+bucket entries of a tuple on the outputs of its two banks and the four stash
+entries on the engine's flops, all in cycle 2, and registers only the match,
+priority, rule and action of each of them. A lookup matches an entry only if
+the entry's live bit for the lookup's version is set, and that bit is tested in
+the same clock. A rule staged in the inactive version therefore never matches
+before its commit.
+
+Bucket addresses come from ``acl_hash`` in ``brl_pkg``, which the engine uses
+too. The masked key is folded by XOR to 32 bits for way 0 and to 29 bits for
+way 1, and each fold goes through a CRC-16 matrix cut to the bucket address
+width. The two fold widths keep the ways independent, so two keys that differ
+in two bits never share both buckets. The fold costs about a third of a full
+315-bit matrix.
+
+The probe does not pipeline the masks either. It reads a tuple's mask in cycle
+0 for the hash and again in cycle 2 for the compare. This is safe because the
+engine changes a mask only while its tuple holds no entry in either version,
+and then no lookup in flight can match anything in that tuple.
+
+Inside one tuple only copies of one rule can match, because a key is unique in
+each version and the copies of a moved rule are identical, so the probe takes
+any hit. Across tuples the larger priority wins and a tie goes to the lower
+tuple index. Groups of four tuples are reduced in cycle 3 and the groups in
+cycle 4, and a delay line carries the result to cycle 35.
+
+The engine runs one stage command at a time and has one port per way. Each
+port holds one request (address, write flag, tuple) until its grant, and
+registers the bucket it reads in the clock after the grant. That register is
+the only copy of a bucket in the engine. One tuple mux per way feeds it, and
+every consumer (the duplicate compare, the path search, the writes and the
+cleanup) works from the register. A write is always formed from the bucket
+read back just before it, with one entry replaced or some live bits changed,
+so the write data is logic on the register and not a second register. Both
+stay unchanged until the grant.
+
+An add masks its key on acceptance. In the next clock the two hash units
+give the home buckets and both reads are issued. While they are out, the
+tuple's stash turns once as a ring. In each clock the entry at its head is
+compared with the key and the ring moves on by one entry, so after four
+clocks every entry has been compared and the ring is back where it started.
+The probe compares every stash entry wherever it sits, so the turning is
+never seen by a lookup, and the engine needs one compare and one tuple mux
+of one entry instead of four. When both buckets are back, a match live in
+the inactive version in a bucket or the stash answers duplicate. Otherwise
+the rule is written into a free slot, in the bucket with more free slots.
+A delete clears the inactive live bit of the matching entry in its bucket,
+or turns the stash until the entry is at the head and clears it there. A stage command completes in the clock after its last write
+is granted, and the grant is the clock in which the write is performed, so
+an acl_commit queued behind it never flips the version over a write that is
+still waiting for a slot.
+
+When both home buckets are full, we search a cuckoo path. It starts in a
+random home bucket (node 0) and evicts a random slot. The hash unit of the
+other way turns the victim's key into its alternate bucket, which becomes
+the next node and is read. The alternate must not already be a node of the
+path in that way, nor the other home bucket. If it is, the other slot gets
+one try, and after that the search gives up. The search stops at the first
+node with a free slot, or gives up when node 8 is full, which bounds a path
+at 8 moves. The path is kept as one address and one slot per node and
+nothing else. A search that gives up changes nothing in the banks. The stash
+then turns until a free entry is at its head and takes the rule there, or the
+answer is table full when the scan found no free entry.
+
+The path is executed from the free end back. Step j re-reads node j and node
+j-1, which are in different ways, so both reads run in parallel. Node j is
+then written with the entry of node j-1 in the slot that was free or evicted,
+and the next step starts only after that write is granted. Node 0 finally
+takes the new rule. For example, with nodes 0 (way 1), 1 (way 0) and 2 (way
+1), where node 2 has a free slot, the engine reads nodes 2 and 1, writes node
+2, reads nodes 1 and 0, writes node 1, reads node 0 and writes it. Each hash
+unit serves both the home bucket of its way (in decode) and the alternate
+bucket of a victim leaving the other way (in the search), because the two
+are never needed in the same clock.
+
+acl_commit flips the version in one clock and completes. Cleanup waits
+``ACL_DRAIN_CLOCKS`` + 2 clocks, so that the last lookup of the old version
+has passed its compares, and copies the active live bit into the inactive
+one. The stash of every tuple is cleaned in one clock. The buckets come from
+a list of the buckets written since the previous commit, which ``brl_acl_clean``
+keeps in a RAM of 2,048 entries ({way, tuple, address}). Every stage write
+adds one entry in the clock it is performed. Cleanup then reads each listed
+bucket once and writes it back only if its inactive bits differ. A bucket
+written twice in one batch is listed twice, and the second visit finds it
+clean and writes nothing. A batch with more than 2,048 stage writes stops
+filling the list, and cleanup then sweeps both ways of every bucket of the
+tuples the batch touched. The next ACL command waits until cleanup ends.
+
+Moves and the clearing rule
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every move copies before it clears, and a moved rule must match in every clock.
+Because the banks and the stash are sampled in different clocks, the engine
+must keep one rule: the old copy of a moved entry, in a bucket or in the stash,
+is cleared no earlier than the clock in which its new copy is performed. A bank
+write is performed in the clock in which the arbiter presents it to the bank. A
+stash write is performed in the clock in which its flop enable is asserted, and
+the flop shows the new value from the next clock.
+
+Take a bank write performed in clock c and a stash write in clock d, and a
+lookup that accesses the banks in clock t. No lookup accesses the banks in
+clock c, because the write holds the slot. The lookup sees the bank write if
+t > c and the stash write if d <= t.
+
+========================  ==================================  =============================================
+Move                      Rule                                Lookups that find the rule
+========================  ==================================  =============================================
+stash to bucket           stash cleared in d >= c             t < c in the stash (not yet cleared, d > t),
+                                                              t > c in the bucket
+bucket to stash           bucket cleared in c >= d            t < c in the old bucket, t > c in the stash
+                                                              (d <= c < t)
+bucket to bucket          second write after the first        both copies are read in the same clock
+========================  ==================================  =============================================
+
+For example, the engine writes rule R into a bucket in clock 100 and clears
+its stash entry with the enable asserted in clock 100. A lookup that reads the
+banks in clock 99 compares the stash as it stands in clock 100, which still
+holds R, and a lookup that reads them in clock 101 finds R in the bucket. Had
+the engine cleared the stash in clock 99, the lookup that read the banks in
+clock 99 would have found R in neither place. The probe's unit test breaks
+the rule by one clock in both directions to pin down the sampling clock.
+
+At the edges of the stash offset, a bucket to stash move with the stash
+write in d = t shows that lookup both copies, because the bucket clear cannot
+be performed before t + 1. A stash to bucket move with d = c = t + 1 shows it
+the old stash copy only.
+
+The engine itself moves entries only between buckets. A rule enters a stash
+only as a new rule, live in the inactive version, and leaves it only through
+a stage delete and the cleanup after a commit, so the first two rows hold for
+any later engine that moves entries through the stash but are not exercised
+today. In a bucket to bucket move the old copy is overwritten at least three
+clocks after the new copy is performed, because the next step of the path
+re-reads its buckets first. The engine's unit test looks for every rule of
+the active version in every clock in which a lookup could take the banks, in
+the banks as written before that clock and in the stash of the next clock.
 
 Reset and initialization
 ------------------------
@@ -175,3 +425,189 @@ clock after an enabled read. Clients take it in that clock only, because the
 macros drive their outputs on every enabled clock, writes included. Arrays of
 at most 4,096 bits are flops; larger ones tile the platform's SRAM macros when
 ``BRL_SYNTH_MACROS`` is defined and use a behavioral array otherwise.
+
+Physical plan
+-------------
+
+The small build comes to about 190,000 cells from ``make synth BUILD=small``,
+and a flow run here needs about 18 GB to place and route 60,000 cells, so the
+whole small build would need about 54 GB. We therefore lay out each unit of
+the small build alone. ``make pnr BUILD=small`` runs the stock OpenROAD flow on
+ASAP7 for every unit below, two at a time, and ``UNIT=brl_key`` picks one. The
+whole small build is synthesized and timed by ``make synth BUILD=small`` and
+its netlist runs the gate-level test, but it is not placed and routed. The
+large build goes through ``make synth BUILD=large`` only.
+
+Every run takes ``syn/config.mk`` and ``syn/constraint.sdc`` unchanged, with
+the unit as the top module. A unit contains its own RAMs and nothing of its
+neighbours, which it sees only as ports.
+
+=================  ==========================================================
+Run                Contents
+=================  ==========================================================
+``brl_key``        intake, credit counter, result FIFO (flops)
+``brl_slot_arb``   per-bank arbitration, forced bubble
+``brl_cmd``        command framing and decode, queues, completion merge,
+                   registers
+``brl_alloc``      page descriptors and list heads in their own RAM
+``brl_lpm_upd``    route engine and host-route engine
+``brl_lpm_pipe``   root table, node banks L0 to L15, result bank lanes, host
+                   ways, level logic
+``brl_acl_upd``    ACL engine, stashes, written-bucket list
+``brl_acl_probe``  ACL banks of every tuple, hashes, compares, priority tree
+=================  ==========================================================
+
+The floorplan is set by utilization, with 40% of the core for cells and
+macros, a placement density of 0.60 and a halo of 2 um around every macro.
+``brl_slot_arb``, ``brl_acl_upd`` and ``brl_acl_probe`` each have 30,000 to
+35,000 ports, because the bank accesses, the read data and the stash cross
+between them as flat buses. A core sized by their cells has room for fewer
+than 3,000 pins on its edge, so every run gets an empty ring of 80 um around
+the core and puts pins on every track of M4 to M7. The ring costs the other
+units only area, and it adds about 80 um of wire to every port.
+
+Every port has a maximum and a minimum delay against the 400 MHz clock. An
+input arrives at most 1,000 ps and at least 300 ps after the clock edge, and an
+output must be valid 1,000 ps before the next edge and may change from 0 ps.
+The minimum includes the insertion delay of the clock tree, because every
+input comes from a flop on that tree. The slow corner (WC) sets the setup
+figures and both corners are checked for hold. A unit laid out alone meets
+these budgets on its own, which does not show that two neighbours meet one
+clock together, so paths between units are covered by the timing of the whole
+small build in ``make synth``. ``syn/signoff.sh`` prints one line per unit from
+the flow's reports and fails a unit with a missing report, a negative slack at
+either corner, a router DRC violation or an unrouted net.
+
+Test plan
+---------
+
+``make coverage`` runs the CI unit and top-level tests of the small build with
+Verilator line and branch coverage and the cover properties of the bound
+checkers, then merges the data of every test. It passes when at least 90% of
+the lines and 90% of the branches of the RTL (the files in ``rtl/``) are hit,
+and every cover point below is hit at least once. A test that fails or writes
+no coverage data fails the target too. Every exclusion from the line and branch
+figures is listed in ``dv/coverage_waivers.txt`` with its reason, and we
+exclude only code that no legal input can reach (the default arm of a case
+that already lists every state, for example).
+
+The cover points are ``cover property`` statements in the checker named beside
+each one, and the script finds them by that name. A command cover point is hit
+when a completion of that opcode and status is transferred. The interface
+specification rules some pairs out (a delete or a commit never returns table
+full, an add never returns not found, and only adds return duplicate), and
+those pairs have no cover point.
+
+=====================================  =====================  ==============================================
+Cover point                            Checker                Hit when
+=====================================  =====================  ==============================================
+``cov_route_add_ok``                   ``brl_cmd_chk``        route add completes ok
+``cov_route_add_table_full``           ``brl_cmd_chk``        route add completes table full
+``cov_route_add_duplicate``            ``brl_cmd_chk``        route add completes duplicate
+``cov_route_add_invalid``              ``brl_cmd_chk``        route add completes invalid
+``cov_route_del_ok``                   ``brl_cmd_chk``        route delete completes ok
+``cov_route_del_not_found``            ``brl_cmd_chk``        route delete completes not found
+``cov_route_del_invalid``              ``brl_cmd_chk``        route delete completes invalid
+``cov_acl_add_ok``                     ``brl_cmd_chk``        ACL stage add completes ok
+``cov_acl_add_table_full``             ``brl_cmd_chk``        ACL stage add completes table full
+``cov_acl_add_duplicate``              ``brl_cmd_chk``        ACL stage add completes duplicate
+``cov_acl_add_invalid``                ``brl_cmd_chk``        ACL stage add completes invalid
+``cov_acl_del_ok``                     ``brl_cmd_chk``        ACL stage delete completes ok
+``cov_acl_del_not_found``              ``brl_cmd_chk``        ACL stage delete completes not found
+``cov_acl_del_invalid``                ``brl_cmd_chk``        ACL stage delete completes invalid
+``cov_acl_commit_ok``                  ``brl_cmd_chk``        ACL commit completes ok
+``cov_acl_commit_invalid``             ``brl_cmd_chk``        ACL commit completes invalid (extra beats)
+``cov_len_0``                          ``brl_lpm_upd_chk``    a route command of length 0 completes
+``cov_len_1_to_4``                     ``brl_lpm_upd_chk``    a route command of length 1 to 4 completes
+``cov_len_level_boundary``             ``brl_lpm_upd_chk``    a route command of length 8, 12, ... 60 (last
+                                                              position of a level) completes
+``cov_len_32``                         ``brl_lpm_upd_chk``    an IPv4 route command of length 32 completes
+``cov_len_64``                         ``brl_lpm_upd_chk``    an IPv6 route command of length 64 completes
+``cov_len_128``                        ``brl_lpm_upd_chk``    a host route command completes
+``cov_collapse_one``                   ``brl_lpm_upd_chk``    a delete removes exactly one empty node
+``cov_collapse_several``               ``brl_lpm_upd_chk``    a delete removes two or more nodes
+``cov_host_cuckoo_move``               ``brl_lpm_upd_chk``    a host route add moves an entry
+``cov_delete_uses_reserve``            ``brl_alloc_chk``      a delete is given a reserve block
+``cov_alloc_waits_quarantine``         ``brl_alloc_chk``      an allocation waits for its bank's quarantine
+``cov_merge_left``                     ``brl_alloc_chk``      a release joins a free run on its left
+``cov_merge_right``                    ``brl_alloc_chk``      a release joins a free run on its right
+``cov_merge_both``                     ``brl_alloc_chk``      a release joins free runs on both sides
+``cov_page_whole_again``               ``brl_alloc_chk``      a release leaves its page wholly free
+``cov_out_of_memory``                  ``brl_alloc_chk``      an allocation answers out-of-memory
+``cov_reserve_refill``                 ``brl_alloc_chk``      an array leaving quarantine refills the
+                                                              reserve
+``cov_insert_free_slot``               ``brl_acl_upd_chk``    an add takes a free slot of a bucket
+``cov_insert_displace_1``              ``brl_acl_upd_chk``    an add places its rule after one move
+``cov_insert_displace_8``              ``brl_acl_upd_chk``    an add places its rule after eight moves
+``cov_insert_stash``                   ``brl_acl_upd_chk``    an add places its rule in the stash
+``cov_table_full``                     ``brl_acl_upd_chk``    an add finds no path and a full stash
+``cov_commit_during_displacement``     ``brl_acl_upd_chk``    an ACL commit waits behind a displacement
+``cov_cleanup_list``                   ``brl_acl_upd_chk``    cleanup runs from the written-bucket list
+``cov_cleanup_sweep``                  ``brl_acl_upd_chk``    cleanup sweeps the touched tuples
+``cov_stash_match``                    ``brl_acl_probe_chk``  a lookup matches a stash entry
+``cov_bucket_match_way0``              ``brl_acl_probe_chk``  a lookup matches an entry of way 0
+``cov_bucket_match_way1``              ``brl_acl_probe_chk``  a lookup matches an entry of way 1
+``cov_version_filtered``               ``brl_acl_probe_chk``  an entry with an equal key is not live in the
+                                                              lookup's version
+``cov_tuple_tie``                      ``brl_acl_probe_chk``  two tuples match with equal priority
+``cov_forced_bubble``                  ``brl_slot_arb_chk``   the arbiter forces an intake bubble
+``cov_result_fifo_full_backpressure``  ``brl_key_chk``        the result FIFO is full with ``res_ready`` low
+``cov_reset_mid_traffic``              ``brl_key_chk``        reset is asserted with lookups in flight
+``cov_host_hit_v6``                    ``brl_lpm_pipe_chk``   an IPv6 lookup hits a host route
+``cov_walk_host``                      ``brl_lpm_pipe_chk``   a walk of length 128 reads both host buckets
+``cov_res_lane_3``                     ``brl_lpm_pipe_chk``   a best match sits in lane 3 of its result word
+=====================================  =====================  ==============================================
+
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys harnesses in ``dv/formal`` in parallel and
+fails when any proof fails, stays undecided or cannot start. A harness drives
+the unit's inputs freely, under only the assumptions given below, and states
+its property as immediate assertions, because Yosys takes no implications or
+sequences in a proof. The same property is written as concurrent SVA in a
+bound checker, so every simulation checks it as well.
+
+The ordering proofs follow one marked item. The solver may set bit 0 of the
+tag of any one lookup or command, and the harness counts the items that must
+leave before it. The proof shows that the marked item leaves exactly once, and
+exactly when that count reaches zero, which rules out a lost, duplicated or
+reordered item at every position. The k-induction proofs carry helper
+assertions that tie the harness counts to the unit's queues (for example, the
+mark is in exactly one of the intake register, the pipe stand-in, a head flop,
+the pair being read, a RAM pair or the lone entry of ``brl_key_fifo``). These
+helpers name internal signals and must follow a change to those queues.
+
+The proofs of the ACL moves and of the free lists use the formal size of
+``brl_pkg`` (``BRL_BUILD_FORMAL``: four tuples of two buckets per way, 64-word
+node banks, a 64-word result bank). The other proofs use the small build.
+
+=====================  ====================================================  ==================  ==============================
+Proof                  Property                                              Engine              Depth
+=====================  ====================================================  ==================  ==============================
+``brl_key``            No result is lost, duplicated or reordered, and a     smtbmc (bitwuzla),  unbounded
+                       lookup is accepted only while the result FIFO has     k-induction
+                       room for it and every lookup in flight
+``brl_slot_arb``       No update is granted a slot that the pipe uses, at    smtbmc (bitwuzla),  unbounded
+                       most one client per bank, no 32 lookups in a row      k-induction
+                       while update work waits, and a request at a bank
+                       read in cycle s is granted within 33 + s clocks
+``brl_cmd``            Every framed packet completes exactly once, in        abc pdr             unbounded
+                       order
+``brl_acl_move``       A rule live in the version a lookup samples matches   smtbmc (bitwuzla)   bounded, see below
+                       that lookup, from its add to its delete, moves
+                       included
+``brl_free_list``      No granule handed out again is read by a lookup or    abc pdr             not closed, see below
+                       walk that was in flight when it was handed out
+=====================  ====================================================  ==================  ==============================
+
+The ``brl_key`` harness replaces ``brl_lpm_pipe`` by a stand-in that returns
+lookups in order after any number of clocks, which includes the fixed depth of
+the real pipe. The ``brl_cmd`` harness answers each engine's commands in the
+order it took them, after any number of clocks and with any status. The
+``brl_slot_arb`` harness takes the bank use of the pipe from the stage plan of
+``brl_pkg``, where a lookup may leave any bank idle. It assumes that the
+allocator's bank client stays idle, because the allocator keeps its lists in
+its own RAM, and that a walk never reads a bank at which the route engine
+itself waits. The bound 33 + s is a bubble period, plus s clocks for the bubble
+to reach the bank, plus one for the bubble register.

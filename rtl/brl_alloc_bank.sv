@@ -1,182 +1,143 @@
-// Allocator state of one bank: list heads, delete reserve, bump pointer and
-// free-word count. The reserve is carved by the reset values themselves, block
-// s at the sum of the sizes below it, so it exists before the first request.
+// Allocator state kept per bank: class lists in use, fresh-page pointer,
+// largest class and free granule count
 module brl_alloc_bank
   import brl_pkg::*;
 #(
-    parameter  int DEPTH  = 1024,
-    parameter  int SIZES  = MAX_CHILD_ARRAY,
-    parameter  int PTR_W  = NODE_PTR_W,
-    localparam int BUMP_W = $clog2(DEPTH + 1)
+    parameter  int NODE_FIRST_FRESH = 4,
+    parameter  int RES_FIRST_FRESH  = 14,
+    localparam int OFFSET_W         = $clog2(PAGE_GRANULES),
+    localparam int FRESH_W          = ALLOC_PTR_W - OFFSET_W + 1
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic [ALLOC_SIZE_W-1:0] query_size,
+    // Class lists and fresh pages of the bank under work
+    input  logic [ ALLOC_BANK_W-1:0] bank,
+    input  logic                     class_set,
+    input  logic                     class_clear,
+    input  logic [     OFFSET_W-1:0] class_index,
+    input  logic                     fresh_take,
+    output logic [PAGE_GRANULES-1:0] class_vec,
+    output logic [      FRESH_W-1:0] fresh,
+    output logic                     fresh_left,
 
-    output logic                    own_valid,
-    output logic [       PTR_W-1:0] own_ptr,
-    output logic                    reserve_valid,
-    output logic [       PTR_W-1:0] reserve_ptr,
-    output logic                    bump_fits,
-    output logic [       PTR_W-1:0] bump_ptr,
-    output logic                    split_valid,
-    output logic [ALLOC_SIZE_W-1:0] split_size,
-    output logic [       PTR_W-1:0] split_ptr,
-    output logic                    refill_valid,
-    output logic [ALLOC_SIZE_W-1:0] refill_size,
+    // Free counts
+    input logic                    take_valid,
+    input logic [ALLOC_BANK_W-1:0] take_bank,
+    input logic [ALLOC_SIZE_W-1:0] take_size,
+    input logic                    give_valid,
+    input logic [ALLOC_BANK_W-1:0] give_bank,
+    input logic [ALLOC_SIZE_W-1:0] give_size,
 
-    input logic                    pop_valid,
-    input logic                    push_valid,
-    input logic                    reserve_take,
-    input logic                    reserve_fill,
-    input logic                    bump_take,
-    input logic [ALLOC_SIZE_W-1:0] update_size,
-    input logic [       PTR_W-1:0] update_ptr,
-    input logic                    update_link_valid,
-
-    input logic                    taken_valid,
-    input logic [ALLOC_SIZE_W-1:0] taken_size,
-    input logic                    freed_valid,
-    input logic [ALLOC_SIZE_W-1:0] freed_size,
-
-    output logic [COUNT_W-1:0] free_words
+    output alloc_free_words_t alloc_cmd_free_words,
+    output alloc_class_t      alloc_cmd_largest_class
 );
 
-  localparam int RESERVE_WORDS = SIZES * (SIZES - 1) / 2;
+  localparam int FREE_W = ALLOC_PTR_W + 1;
 
-  function automatic logic [PTR_W-1:0] reserve_base(input int size);
-    int base;
-    base = 0;
-    for (int k = 1; k < size; k++) begin
-      base += k;
-    end
-    return PTR_W'(base);
+  function automatic int bank_granules(input int bank_index);
+    return bank_index == RES_BANK ? RES_WORDS * RES_LANES : LEVEL_DEPTH[bank_index%NUM_LEVELS];
   endfunction
 
-  logic [    SIZES:1] head_valid_q;
-  logic [  PTR_W-1:0] head_ptr_q      [  1:SIZES];
-  logic [  SIZES-1:1] reserve_valid_q;
-  logic [  PTR_W-1:0] reserve_ptr_q   [1:SIZES-1];
-  logic [ BUMP_W-1:0] bump_q;
-  logic [COUNT_W-1:0] free_words_q;
+  logic [PAGE_GRANULES-1:0] class_vec_q    [ALLOC_BANKS];
+  logic [      CLASS_W-1:0] largest_q      [ALLOC_BANKS];
+  logic [      FRESH_W-1:0] fresh_pages    [ALLOC_BANKS];
+  logic [       FREE_W-1:0] free_counts    [ALLOC_BANKS];
+  logic [PAGE_GRANULES-1:0] class_vec_next;
+  logic [      FRESH_W-1:0] fresh_end;
+  logic [      FRESH_W-1:0] fresh_next;
+  logic [      CLASS_W-1:0] largest_next;
 
-  logic               query_in_range;
-  logic [   BUMP_W:0] bump_end;
+  // Bank under work
+  always_comb begin
+    class_vec = '0;
+    fresh     = '0;
+    fresh_end = '0;
+    for (int b = 0; b < ALLOC_BANKS; b++) begin
+      if (int'(bank) == b) begin
+        class_vec = class_vec_q[b];
+        fresh     = fresh_pages[b];
+        fresh_end = FRESH_W'(bank_granules(b) / PAGE_GRANULES);
+      end
+    end
+  end
 
-  // Queries
-  assign query_in_range = query_size != '0 && int'(query_size) <= SIZES;
-  assign bump_end = {1'b0, bump_q} + (BUMP_W + 1)'(query_size);
-  assign bump_fits = query_in_range && bump_end <= (BUMP_W + 1)'(DEPTH);
-  assign bump_ptr = PTR_W'(bump_q);
+  assign fresh_left = fresh != fresh_end;
+  assign fresh_next = fresh + FRESH_W'(fresh_take);
+
+  // Next lists and largest class
+  always_comb begin
+    class_vec_next = class_vec;
+    if (class_set) begin
+      class_vec_next[class_index] = 1'b1;
+    end
+    if (class_clear) begin
+      class_vec_next[class_index] = 1'b0;
+    end
+    largest_next = '0;
+    for (int i = 0; i < PAGE_GRANULES; i++) begin
+      if (class_vec_next[i]) begin
+        largest_next = CLASS_W'(i + 1);
+      end
+    end
+    if (fresh_next != fresh_end) begin
+      largest_next = CLASS_W'(PAGE_GRANULES);
+    end
+  end
+
+  for (genvar b = 0; b < ALLOC_BANKS; b++) begin : g_class
+    localparam int BANK_FRESH_W = $clog2(bank_granules(b) / PAGE_GRANULES + 1);
+
+    logic [BANK_FRESH_W-1:0] bank_fresh_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        class_vec_q[b] <= '0;
+        bank_fresh_q   <= BANK_FRESH_W'(b == RES_BANK ? RES_FIRST_FRESH : NODE_FIRST_FRESH);
+        largest_q[b]   <= CLASS_W'(PAGE_GRANULES);
+      end else if (int'(bank) == b && (class_set || class_clear || fresh_take)) begin
+        class_vec_q[b] <= class_vec_next;
+        bank_fresh_q   <= BANK_FRESH_W'(fresh_next);
+        largest_q[b]   <= largest_next;
+      end
+    end
+
+    assign fresh_pages[b] = FRESH_W'(bank_fresh_q);
+    assign alloc_cmd_largest_class[b] = largest_q[b];
+  end
+
+  // Free granules. The two events never meet in one clock.
+  logic [ALLOC_BANK_W-1:0] count_bank;
+  logic [      FREE_W-1:0] count_now;
+  logic [      FREE_W-1:0] count_next;
+
+  assign count_bank = take_valid ? take_bank : give_bank;
 
   always_comb begin
-    own_valid     = 1'b0;
-    own_ptr       = '0;
-    reserve_valid = 1'b0;
-    reserve_ptr   = '0;
-    for (int s = 1; s <= SIZES; s++) begin
-      if (int'(query_size) == s) begin
-        own_valid = head_valid_q[s];
-        own_ptr   = head_ptr_q[s];
+    count_now = '0;
+    for (int b = 0; b < ALLOC_BANKS; b++) begin
+      if (int'(count_bank) == b) begin
+        count_now = free_counts[b];
       end
     end
-    for (int s = 1; s < SIZES; s++) begin
-      if (int'(query_size) == s) begin
-        reserve_valid = reserve_valid_q[s];
-        reserve_ptr   = reserve_ptr_q[s];
-      end
-    end
+    count_next = take_valid ? count_now - FREE_W'(take_size) : count_now + FREE_W'(give_size);
   end
 
-  // Smallest larger free block
-  always_comb begin
-    split_valid = 1'b0;
-    split_size  = '0;
-    split_ptr   = '0;
-    for (int s = SIZES; s >= 1; s--) begin
-      if (head_valid_q[s] && s > int'(query_size)) begin
-        split_valid = 1'b1;
-        split_size  = ALLOC_SIZE_W'(s);
-        split_ptr   = head_ptr_q[s];
+  for (genvar b = 0; b < ALLOC_BANKS; b++) begin : g_count
+    localparam int BANK_FREE_W = $clog2(bank_granules(b) + 1);
+
+    logic [BANK_FREE_W-1:0] bank_free_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        bank_free_q <= BANK_FREE_W'(bank_granules(b));
+      end else if ((take_valid || give_valid) && int'(count_bank) == b) begin
+        bank_free_q <= BANK_FREE_W'(count_next);
       end
     end
-  end
 
-  // Largest missing reserve block that fits
-  always_comb begin
-    refill_valid = 1'b0;
-    refill_size  = '0;
-    for (int s = 1; s < SIZES; s++) begin
-      if (!reserve_valid_q[s] && s <= int'(query_size)) begin
-        refill_valid = 1'b1;
-        refill_size  = ALLOC_SIZE_W'(s);
-      end
-    end
+    assign free_counts[b] = FREE_W'(bank_free_q);
+    assign alloc_cmd_free_words[b] = COUNT_W'(bank_free_q);
   end
-
-  // List heads
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head_valid_q <= '0;
-      for (int s = 1; s <= SIZES; s++) begin
-        head_ptr_q[s] <= '0;
-      end
-    end else begin
-      for (int s = 1; s <= SIZES; s++) begin
-        if (int'(update_size) == s) begin
-          if (pop_valid) begin
-            head_valid_q[s] <= update_link_valid;
-            head_ptr_q[s]   <= update_ptr;
-          end else if (push_valid) begin
-            head_valid_q[s] <= 1'b1;
-            head_ptr_q[s]   <= update_ptr;
-          end
-        end
-      end
-    end
-  end
-
-  // Delete reserve
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reserve_valid_q <= '1;
-      for (int s = 1; s < SIZES; s++) begin
-        reserve_ptr_q[s] <= reserve_base(s);
-      end
-    end else begin
-      for (int s = 1; s < SIZES; s++) begin
-        if (int'(update_size) == s) begin
-          if (reserve_take) begin
-            reserve_valid_q[s] <= 1'b0;
-          end else if (reserve_fill) begin
-            reserve_valid_q[s] <= 1'b1;
-            reserve_ptr_q[s]   <= update_ptr;
-          end
-        end
-      end
-    end
-  end
-
-  // Bump pointer
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bump_q <= BUMP_W'(RESERVE_WORDS);
-    end else if (bump_take) begin
-      bump_q <= bump_q + BUMP_W'(update_size);
-    end
-  end
-
-  // Free words
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      free_words_q <= COUNT_W'(DEPTH);
-    end else if (taken_valid || freed_valid) begin
-      free_words_q <= free_words_q + (freed_valid ? COUNT_W'(freed_size) : '0)
-          - (taken_valid ? COUNT_W'(taken_size) : '0);
-    end
-  end
-
-  assign free_words = free_words_q;
 
 endmodule

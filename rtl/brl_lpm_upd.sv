@@ -26,7 +26,11 @@ module brl_lpm_upd
     input  logic        pipe_lpmupd_walk_node_valid,
     input  walk_node_t  pipe_lpmupd_walk_node,
     input  logic        pipe_lpmupd_walk_host_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // Host buckets are compared after the engine re-reads them, so only the
+    // walk's bucket addresses are used.
     input  walk_host_t  pipe_lpmupd_walk_host,
+    // verilator lint_on UNUSEDSIGNAL
     input  logic        pipe_lpmupd_walk_done,
 
     // Bank requests
@@ -100,36 +104,36 @@ module brl_lpm_upd
   endfunction
 
   // Planner
-  logic                                             walk_start;
-  logic                                             plan_start;
-  logic                                             plan_done;
-  logic                                             plan_early;
-  status_e                                          plan_status;
-  logic        [ ALLOC_BANKS-1:0]                   plan_alloc_need;
-  logic        [ ALLOC_BANKS-1:0][ALLOC_SIZE_W-1:0] plan_alloc_size;
-  logic        [ ALLOC_BANKS-1:0]                   plan_free_need;
-  logic        [ ALLOC_BANKS-1:0][ ALLOC_PTR_W-1:0] plan_free_ptr;
-  logic        [ ALLOC_BANKS-1:0][ALLOC_SIZE_W-1:0] plan_free_size;
-  logic        [ ALLOC_BANKS-1:0]                   plan_free_refill;
-  logic                                             plan_copy_en;
-  logic                                             plan_copy_res;
-  logic        [             3:0]                   plan_copy_level;
-  logic                                             plan_copy_insert;
-  logic        [ ALLOC_PTR_W-1:0]                   plan_copy_old_ptr;
-  logic        [ALLOC_SIZE_W-1:0]                   plan_copy_old_size;
-  logic        [ALLOC_SIZE_W-1:0]                   plan_copy_rank;
-  logic        [  NUM_LEVELS-1:0]                   plan_grow_single;
-  logic                                             plan_grow_res;
-  logic        [             3:0]                   plan_target_level;
-  logic        [             4:0]                   plan_target_pos;
-  logic                                             plan_commit_root;
-  logic        [             3:0]                   plan_commit_level;
-  logic        [  NODE_PTR_W-1:0]                   plan_commit_addr;
-  node_word_t                                       plan_commit_node;
-  root_entry_t                                      plan_commit_root_word;
-  logic                                             plan_fill_child;
-  logic                                             plan_fill_res;
-  logic        [ALLOC_BANK_W-1:0]                   plan_fill_bank;
+  logic                           walk_start;
+  logic                           plan_start;
+  logic                           plan_done;
+  logic                           plan_early;
+  status_e                        plan_status;
+  logic        [ ALLOC_BANKS-1:0] plan_alloc_need;
+  logic        [ ALLOC_BANKS-1:0] plan_free_need;
+  logic        [ALLOC_BANK_W-1:0] free_bank;
+  logic                           plan_free_path;
+  logic        [ ALLOC_PTR_W-1:0] plan_free_ptr;
+  logic        [ALLOC_SIZE_W-1:0] plan_free_size;
+  logic                           plan_free_refill;
+  logic                           plan_copy_en;
+  logic                           plan_copy_res;
+  logic        [             3:0] plan_copy_level;
+  logic        [ALLOC_BANK_W-1:0] plan_copy_bank;
+  logic        [ ALLOC_PTR_W-1:0] plan_copy_old_ptr;
+  logic        [ALLOC_SIZE_W-1:0] plan_copy_new_size;
+  logic        [ALLOC_SIZE_W-1:0] plan_copy_rank;
+  logic        [  NUM_LEVELS-1:0] plan_grow_single;
+  logic                           plan_grow_res;
+  logic        [             3:0] plan_target_level;
+  logic        [             4:0] plan_target_pos;
+  logic                           plan_commit_root;
+  logic        [             3:0] plan_commit_level;
+  logic        [  NODE_PTR_W-1:0] plan_commit_addr;
+  node_word_t                     plan_commit_node;
+  root_entry_t                    plan_commit_root_word;
+  logic                           plan_fill_child;
+  logic                           plan_fill_res;
 
   assign walk_start = (state_q == ST_IDLE) && cmd_lpmupd_valid && lpmupd_cmd_ready;
   assign plan_start = (state_q == ST_WALK_WAIT) && pipe_lpmupd_walk_done && !host_cmd;
@@ -151,17 +155,18 @@ module brl_lpm_upd
       .plan_early                 (plan_early),
       .plan_status                (plan_status),
       .plan_alloc_need            (plan_alloc_need),
-      .plan_alloc_size            (plan_alloc_size),
       .plan_free_need             (plan_free_need),
+      .free_bank                  (free_bank),
+      .plan_free_path             (plan_free_path),
       .plan_free_ptr              (plan_free_ptr),
       .plan_free_size             (plan_free_size),
       .plan_free_refill           (plan_free_refill),
       .plan_copy_en               (plan_copy_en),
       .plan_copy_res              (plan_copy_res),
       .plan_copy_level            (plan_copy_level),
-      .plan_copy_insert           (plan_copy_insert),
+      .plan_copy_bank             (plan_copy_bank),
       .plan_copy_old_ptr          (plan_copy_old_ptr),
-      .plan_copy_old_size         (plan_copy_old_size),
+      .plan_copy_new_size         (plan_copy_new_size),
       .plan_copy_rank             (plan_copy_rank),
       .plan_grow_single           (plan_grow_single),
       .plan_grow_res              (plan_grow_res),
@@ -173,9 +178,15 @@ module brl_lpm_upd
       .plan_commit_node           (plan_commit_node),
       .plan_commit_root_word      (plan_commit_root_word),
       .plan_fill_child            (plan_fill_child),
-      .plan_fill_res              (plan_fill_res),
-      .plan_fill_bank             (plan_fill_bank)
+      .plan_fill_res              (plan_fill_res)
   );
+
+  // Array sizes. Only the copied array has a size other than one.
+  function automatic logic [ALLOC_SIZE_W-1:0] array_size(
+      input logic [ALLOC_BANK_W-1:0] bank, input logic [ALLOC_BANK_W-1:0] copy_bank,
+      input logic copy_en, input logic [ALLOC_SIZE_W-1:0] copy_size);
+    return (copy_en && bank == copy_bank) ? copy_size : ALLOC_SIZE_W'(1);
+  endfunction
 
   // Reservations
   logic       [ ALLOC_BANKS-1:0]                  resv_pending_q;
@@ -223,7 +234,7 @@ module brl_lpm_upd
       resv_issued_q <= issued_n;
 
       if (state_q == ST_PLAN && plan_done) begin
-        resv_pending_q <= plan_alloc_need;
+        resv_pending_q <= plan_early ? '0 : plan_alloc_need;
         resv_ok_q      <= '0;
         resv_fail_q    <= 1'b0;
       end else begin
@@ -239,9 +250,11 @@ module brl_lpm_upd
       end
 
       if (alloc_load) begin
-        alloc_valid_q          <= 1'b1;
-        alloc_req_q.bank       <= alloc_bank;
-        alloc_req_q.size       <= plan_alloc_size[alloc_bank];
+        alloc_valid_q <= 1'b1;
+        alloc_req_q.bank <= alloc_bank;
+        alloc_req_q.size <= array_size(
+            alloc_bank, plan_copy_bank, plan_copy_en, plan_copy_new_size
+        );
         alloc_req_q.for_delete <= cmd_q.del;
       end else if (alloc_lpmupd_req_ready) begin
         alloc_valid_q <= 1'b0;
@@ -249,45 +262,69 @@ module brl_lpm_upd
     end
   end
 
+  // Reserved pointers. A node bank's entry holds the walk's path address until
+  // the bank gets a new array, which is how a collapse finds what it frees.
   always_ff @(posedge clk) begin
+    if (pipe_lpmupd_walk_node_valid) begin
+      ptr_q[pipe_lpmupd_walk_node.level] <= ALLOC_PTR_W'(pipe_lpmupd_walk_node.addr);
+    end
     if (alloc_lpmupd_rsp_valid) begin
       ptr_q[rsp_bank] <= alloc_lpmupd_rsp.ptr;
     end
   end
 
-  // Words of a new path, built from the reserved pointers
-  node_word_t [NUM_LEVELS-1:0] grow_word;
+  // Pointer of one bank, as a one-hot AND-OR select
+  function automatic logic [ALLOC_PTR_W-1:0] bank_ptr(
+      input logic [ALLOC_BANKS-1:0][ALLOC_PTR_W-1:0] ptrs, input logic [ALLOC_BANK_W-1:0] bank);
+    logic [ALLOC_PTR_W-1:0] ptr;
+    ptr = '0;
+    for (int b = 0; b < ALLOC_BANKS; b++) begin
+      ptr = ptr | (ptrs[b] & {ALLOC_PTR_W{bank == ALLOC_BANK_W'(b)}});
+    end
+    return ptr;
+  endfunction
+
+  logic [ALLOC_PTR_W-1:0] copy_new_ptr;
+  logic [ALLOC_PTR_W-1:0] free_bank_ptr;
+
+  assign copy_new_ptr  = bank_ptr(ptr_q, plan_copy_bank);
+  assign free_bank_ptr = bank_ptr(ptr_q, free_bank);
+
+  // Word of a new node at one level, built from the reserved pointers
+  function automatic node_word_t grow_word(input int level);
+    node_word_t word;
+    word = '0;
+    if (4'(level) == plan_target_level) begin
+      word.ibm[plan_target_pos] = 1'b1;
+      word.res_ptr              = RES_SLOT_W'(ptr_q[RES_BANK]);
+    end else begin
+      word.ebm[addr_nibble(cmd_q.pfx, level)] = 1'b1;
+      word.child_ptr = NODE_PTR_W'(ptr_q[(level+1)%NUM_LEVELS]);
+    end
+    return word;
+  endfunction
+
+  node_word_t copy_insert_node;
 
   always_comb begin
+    copy_insert_node = '0;
     for (int level = 0; level < NUM_LEVELS; level++) begin
-      grow_word[level] = '0;
-      if (4'(level) == plan_target_level) begin
-        grow_word[level].ibm[plan_target_pos] = 1'b1;
-        grow_word[level].res_ptr              = RES_SLOT_W'(ptr_q[RES_BANK]);
-      end else begin
-        grow_word[level].ebm[addr_nibble(cmd_q.pfx, level)] = 1'b1;
-        grow_word[level].child_ptr = NODE_PTR_W'(ptr_q[(level+1)%NUM_LEVELS]);
-      end
+      copy_insert_node = copy_insert_node |
+          (grow_word(level) & {$bits(node_word_t) {plan_copy_level == 4'(level)}});
     end
   end
 
   // Array copy
-  logic                         copy_start;
-  logic                         copy_go;
-  logic                         copy_cancel;
-  logic                         copy_idle;
-  logic                         copy_node_valid;
-  node_acc_t                    copy_node;
-  logic                         copy_node_grant;
-  logic                         copy_res_valid;
-  res_acc_t                     copy_res_acc;
-  logic                         copy_res_grant;
-  logic      [ALLOC_BANK_W-1:0] copy_bank;
+  logic      copy_start;
+  logic      copy_busy;
+  logic      copy_node_valid;
+  node_acc_t copy_node;
+  logic      copy_node_grant;
+  logic      copy_res_valid;
+  res_acc_t  copy_res_acc;
+  logic      copy_res_grant;
 
-  assign copy_start  = (state_q == ST_PLAN) && plan_done && !plan_early && plan_copy_en;
-  assign copy_go     = state_q == ST_WRITE;
-  assign copy_cancel = state_q == ST_UNDO;
-  assign copy_bank   = plan_copy_res ? ALLOC_BANK_W'(RES_BANK) : ALLOC_BANK_W'(plan_copy_level);
+  assign copy_start = (state_q == ST_RESERVE) && resv_settled && !resv_fail_q && plan_copy_en;
 
   brl_lpm_copy u_copy (
       .clk                (clk),
@@ -295,16 +332,14 @@ module brl_lpm_upd
       .copy_start         (copy_start),
       .copy_res           (plan_copy_res),
       .copy_level         (plan_copy_level),
-      .copy_insert        (plan_copy_insert),
+      .copy_insert        (!cmd_q.del),
       .copy_old_ptr       (plan_copy_old_ptr),
-      .copy_old_size      (plan_copy_old_size),
+      .copy_new_ptr       (copy_new_ptr),
+      .copy_new_size      (plan_copy_new_size),
       .copy_rank          (plan_copy_rank),
-      .copy_go            (copy_go),
-      .copy_cancel        (copy_cancel),
-      .copy_new_ptr       (ptr_q[copy_bank]),
-      .copy_insert_node   (grow_word[plan_copy_level]),
+      .copy_insert_node   (copy_insert_node),
       .copy_insert_nh     (cmd_q.nh),
-      .copy_idle          (copy_idle),
+      .copy_busy          (copy_busy),
       .copy_node_valid    (copy_node_valid),
       .copy_node          (copy_node),
       .copy_node_grant    (copy_node_grant),
@@ -319,67 +354,65 @@ module brl_lpm_upd
   logic                      host_start;
   logic                      host_done;
   status_e                   host_status;
+  logic                      host_init_done;
   logic      [HOST_WAYS-1:0] host_valid;
-  host_acc_t [HOST_WAYS-1:0] host_acc;
-  logic      [HOST_WAYS-1:0] host_grant;
+  host_acc_t                 host_acc;
 
   assign host_start = (state_q == ST_WALK_WAIT) && pipe_lpmupd_walk_done && host_cmd;
 
   brl_lpm_host u_host (
-      .clk                        (clk),
-      .rst_n                      (rst_n),
-      .pipe_lpmupd_walk_host_valid(pipe_lpmupd_walk_host_valid),
-      .pipe_lpmupd_walk_host      (pipe_lpmupd_walk_host),
-      .host_start                 (host_start),
-      .cmd_del                    (cmd_q.del),
-      .cmd_vrf                    (cmd_q.vrf),
-      .cmd_pfx                    (cmd_q.pfx),
-      .cmd_nh                     (cmd_q.nh),
-      .host_done                  (host_done),
-      .host_status                (host_status),
-      .host_valid                 (host_valid),
-      .host_acc                   (host_acc),
-      .host_grant                 (host_grant),
-      .pipe_upd_host_rdata        (pipe_upd_host_rdata)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .walk_host_valid    (pipe_lpmupd_walk_host_valid),
+      .walk_host_addr     (pipe_lpmupd_walk_host.addr),
+      .host_start         (host_start),
+      .cmd_del            (cmd_q.del),
+      .cmd_vrf            (cmd_q.vrf),
+      .cmd_pfx            (cmd_q.pfx),
+      .cmd_nh             (cmd_q.nh),
+      .host_done          (host_done),
+      .host_status        (host_status),
+      .host_init_done     (host_init_done),
+      .host_valid         (host_valid),
+      .host_acc           (host_acc),
+      .host_grant         (arb_lpmupd_host_grant),
+      .pipe_upd_host_rdata(pipe_upd_host_rdata)
   );
 
   // Single-word arrays of a new path
   logic        [NUM_LEVELS-1:0] single_pend_q;
   logic                         res_single_pend_q;
 
-  // Commit word
+  // Commit word, with the new pointers filled in
   logic                         commit_valid_q;
   node_word_t                   commit_node;
   root_entry_t                  commit_root_word;
-
-  node_word_t                   commit_node_q;
-  root_entry_t                  commit_root_word_q;
+  node_word_t                   commit_word_q;
 
   always_comb begin
     commit_node      = plan_commit_node;
     commit_root_word = plan_commit_root_word;
     if (plan_fill_child) begin
-      commit_node.child_ptr     = NODE_PTR_W'(ptr_q[plan_fill_bank]);
-      commit_root_word.node_ptr = NODE_PTR_W'(ptr_q[plan_fill_bank]);
+      commit_node.child_ptr     = NODE_PTR_W'(copy_new_ptr);
+      commit_root_word.node_ptr = NODE_PTR_W'(copy_new_ptr);
     end
     if (plan_fill_res) begin
       commit_node.res_ptr = RES_SLOT_W'(ptr_q[RES_BANK]);
     end
   end
 
+  // The root word shares the commit register with the node word
   always_ff @(posedge clk) begin
     if (state_q == ST_WRITE) begin
-      commit_node_q      <= commit_node;
-      commit_root_word_q <= commit_root_word;
+      commit_word_q <= plan_commit_root ? node_word_t'(commit_root_word) : commit_node;
     end
   end
 
   // Frees
-  logic        [ ALLOC_BANKS-1:0] free_pend_q;
-  logic                           free_valid_q;
-  alloc_free_t                    free_q;
-  logic                           free_load;
-  logic        [ALLOC_BANK_W-1:0] free_bank;
+  logic        [ALLOC_BANKS-1:0] free_pend_q;
+  logic                          free_valid_q;
+  alloc_free_t                   free_q;
+  logic                          free_load;
 
   assign free_bank = lowest_bank(free_pend_q);
   assign free_load = (state_q == ST_FREE || state_q == ST_UNDO) && (free_pend_q != '0) &&
@@ -388,46 +421,43 @@ module brl_lpm_upd
   assign lpmupd_alloc_free_valid = free_valid_q;
   assign lpmupd_alloc_free = free_q;
 
-  // Clearing after reset
-  logic [  ROOT_AW-1:0]              init_root_addr_q;
-  logic                              init_root_done_q;
-  logic [HOST_WAYS-1:0][HOST_AW-1:0] init_host_addr_q;
-  logic [HOST_WAYS-1:0]              init_host_done_q;
-  logic                              init_root_valid;
-  logic [HOST_WAYS-1:0]              init_host_valid;
+  // Clearing the root table after reset
+  logic [ROOT_AW-1:0] init_root_addr_q;
+  logic               init_root_done_q;
+  logic               init_root_valid;
 
   assign init_root_valid = (state_q == ST_INIT) && !init_root_done_q;
-  assign init_host_valid = (state_q == ST_INIT) ? ~init_host_done_q : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       init_root_addr_q <= '0;
       init_root_done_q <= 1'b0;
-      init_host_addr_q <= '0;
-      init_host_done_q <= '0;
-    end else begin
-      if (init_root_valid && arb_lpmupd_root_grant) begin
-        init_root_addr_q <= init_root_addr_q + 1'b1;
-        init_root_done_q <= init_root_addr_q == ROOT_AW'(ROOT_ENTRIES - 1);
-      end
-      for (int way = 0; way < HOST_WAYS; way++) begin
-        if (init_host_valid[way] && arb_lpmupd_host_grant[way]) begin
-          init_host_addr_q[way] <= init_host_addr_q[way] + 1'b1;
-          init_host_done_q[way] <= init_host_addr_q[way] == HOST_AW'(HOST_BUCKETS - 1);
-        end
-      end
+    end else if (init_root_valid && arb_lpmupd_root_grant) begin
+      init_root_addr_q <= init_root_addr_q + 1'b1;
+      init_root_done_q <= init_root_addr_q == ROOT_AW'(ROOT_ENTRIES - 1);
     end
   end
 
-  // Bank ports
-  logic [NUM_LEVELS-1:0] copy_node_sel;
-  logic [NUM_LEVELS-1:0] single_sel;
-  logic [NUM_LEVELS-1:0] commit_node_sel;
-  logic                  commit_root_sel;
-  logic                  single_res_sel;
-  logic                  commit_grant;
+  // Bank ports. The copy and the commit never overlap, so they share one
+  // access that every level sees, and a level's own new node overrides it.
+  node_acc_t                  shared_node;
+  logic      [NUM_LEVELS-1:0] copy_node_sel;
+  logic      [NUM_LEVELS-1:0] single_sel;
+  logic      [NUM_LEVELS-1:0] commit_node_sel;
+  logic                       commit_root_sel;
+  logic                       single_res_sel;
+  logic                       commit_grant;
 
   always_comb begin
+    if (copy_busy) begin
+      shared_node = copy_node;
+    end else begin
+      shared_node       = '0;
+      shared_node.we    = 1'b1;
+      shared_node.addr  = plan_commit_addr;
+      shared_node.wdata = commit_word_q;
+    end
+
     for (int level = 0; level < NUM_LEVELS; level++) begin
       copy_node_sel[level] = copy_node_valid && (plan_copy_level == 4'(level));
       single_sel[level] = single_pend_q[level] && !copy_node_sel[level];
@@ -436,19 +466,14 @@ module brl_lpm_upd
 
       lpmupd_arb_node_valid[level] = copy_node_sel[level] || single_sel[level] ||
           commit_node_sel[level];
-      if (copy_node_sel[level]) begin
-        lpmupd_arb_node[level] = copy_node;
-      end else if (single_sel[level]) begin
+      if (single_sel[level]) begin
         lpmupd_arb_node[level].we    = 1'b1;
         lpmupd_arb_node[level].addr  = NODE_PTR_W'(ptr_q[level]);
-        lpmupd_arb_node[level].wdata = grow_word[level];
+        lpmupd_arb_node[level].wdata = grow_word(level);
       end else begin
-        lpmupd_arb_node[level].we    = 1'b1;
-        lpmupd_arb_node[level].addr  = plan_commit_addr;
-        lpmupd_arb_node[level].wdata = commit_node_q;
+        lpmupd_arb_node[level] = shared_node;
       end
     end
-    copy_node_grant      = (arb_lpmupd_node_grant & copy_node_sel) != '0;
 
     single_res_sel       = res_single_pend_q && !copy_res_valid;
     lpmupd_arb_res_valid = copy_res_valid || single_res_sel;
@@ -460,34 +485,31 @@ module brl_lpm_upd
       lpmupd_arb_res.wdata   = {RES_LANES{cmd_q.nh}};
       lpmupd_arb_res.lane_we = RES_LANES'(1) << ptr_q[RES_BANK][1:0];
     end
-    copy_res_grant = arb_lpmupd_res_grant && copy_res_valid;
 
     commit_root_sel = commit_valid_q && plan_commit_root;
     lpmupd_arb_root_valid = init_root_valid || commit_root_sel;
     lpmupd_arb_root.we = 1'b1;
     lpmupd_arb_root.addr = init_root_valid ? init_root_addr_q : {cmd_q.vrf[ROOT_AW-2:0], cmd_q.fam};
-    lpmupd_arb_root.wdata = init_root_valid ? '0 : commit_root_word_q;
+    lpmupd_arb_root.wdata = init_root_valid ? '0 :
+        root_entry_t'(commit_word_q[$bits(root_entry_t)-1:0]);
 
-    commit_grant = commit_root_sel ? arb_lpmupd_root_grant :
-        ((arb_lpmupd_node_grant & commit_node_sel) != '0);
 
     for (int way = 0; way < HOST_WAYS; way++) begin
-      lpmupd_arb_host_valid[way] = init_host_valid[way] || host_valid[way];
-      if (init_host_valid[way]) begin
-        lpmupd_arb_host[way]      = '0;
-        lpmupd_arb_host[way].we   = 1'b1;
-        lpmupd_arb_host[way].addr = init_host_addr_q[way];
-      end else begin
-        lpmupd_arb_host[way] = host_acc[way];
-      end
+      lpmupd_arb_host_valid[way] = host_valid[way];
+      lpmupd_arb_host[way]       = host_acc;
     end
-    host_grant = arb_lpmupd_host_grant & ~init_host_valid;
   end
+
+  // Grants of the shared requests
+  assign copy_node_grant = (arb_lpmupd_node_grant & copy_node_sel) != '0;
+  assign copy_res_grant = arb_lpmupd_res_grant && copy_res_valid;
+  assign commit_grant = commit_root_sel ? arb_lpmupd_root_grant :
+      ((arb_lpmupd_node_grant & commit_node_sel) != '0);
 
   // Command sequence
   logic write_settled;
 
-  assign write_settled = copy_idle && (single_pend_q == '0) && !res_single_pend_q;
+  assign write_settled = !copy_busy && (single_pend_q == '0) && !res_single_pend_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -518,15 +540,15 @@ module brl_lpm_upd
         free_valid_q           <= 1'b1;
         free_q.bank            <= free_bank;
         if (state_q == ST_UNDO) begin
-          free_q.ptr        <= ptr_q[free_bank];
-          free_q.size       <= plan_alloc_size[free_bank];
+          free_q.ptr <= free_bank_ptr;
+          free_q.size <= array_size(free_bank, plan_copy_bank, plan_copy_en, plan_copy_new_size);
           free_q.quarantine <= 1'b0;
-          free_q.refill     <= 1'b0;
+          free_q.refill <= 1'b0;
         end else begin
-          free_q.ptr        <= plan_free_ptr[free_bank];
-          free_q.size       <= plan_free_size[free_bank];
+          free_q.ptr        <= plan_free_path ? free_bank_ptr : plan_free_ptr;
+          free_q.size       <= plan_free_size;
           free_q.quarantine <= 1'b1;
-          free_q.refill     <= plan_free_refill[free_bank];
+          free_q.refill     <= plan_free_refill;
         end
       end else if (alloc_lpmupd_free_ready) begin
         free_valid_q <= 1'b0;
@@ -534,7 +556,7 @@ module brl_lpm_upd
 
       unique case (state_q)
         ST_INIT: begin
-          if (init_root_done_q && init_host_done_q == '1) begin
+          if (init_root_done_q && host_init_done) begin
             lpmupd_init_done <= 1'b1;
             state_q          <= ST_IDLE;
           end
@@ -573,6 +595,7 @@ module brl_lpm_upd
           end
         end
 
+        // Every array is reserved before anything is written
         ST_RESERVE: begin
           if (resv_settled) begin
             if (resv_fail_q) begin
@@ -603,7 +626,7 @@ module brl_lpm_upd
         end
 
         ST_UNDO: begin
-          if (free_pend_q == '0 && !free_valid_q && copy_idle) begin
+          if (free_pend_q == '0 && !free_valid_q) begin
             status_q <= STATUS_TABLE_FULL;
             state_q  <= ST_DONE;
           end

@@ -1,6 +1,6 @@
-// Barite-LPM top level. We wire the command path, the two update engines and the
-// allocator to the lookup path through the slot arbiter, and release the
-// asynchronous reset through a synchronizer.
+// Barite-LPM top level. We wire the command path and the two update engines to
+// the lookup path through the slot arbiter, hang the allocator off the route
+// engine, and release the asynchronous reset through a synchronizer.
 module brl_top
   import brl_pkg::*;
 (
@@ -109,14 +109,6 @@ module brl_top
   host_acc_t         [ HOST_WAYS-1:0]      lpmupd_arb_host;
   logic              [ HOST_WAYS-1:0]      arb_lpmupd_host_grant;
 
-  // Allocator bank requests
-  logic              [NUM_LEVELS-1:0]      alloc_arb_node_valid;
-  node_acc_t         [NUM_LEVELS-1:0]      alloc_arb_node;
-  logic              [NUM_LEVELS-1:0]      arb_alloc_node_grant;
-  logic                                    alloc_arb_res_valid;
-  res_acc_t                                alloc_arb_res;
-  logic                                    arb_alloc_res_grant;
-
   // ACL engine bank requests
   logic              [NUM_TUPLES-1:0][1:0] aclupd_arb_valid;
   acl_acc_t          [NUM_TUPLES-1:0][1:0] aclupd_arb_acc;
@@ -189,6 +181,7 @@ module brl_top
   lpm_stats_t                              lpmupd_cmd_stats;
   acl_stats_t                              aclupd_cmd_stats;
   alloc_free_words_t                       alloc_cmd_free_words;
+  alloc_class_t                            alloc_cmd_largest_class;
   logic              [  ACTION_W-1:0]      cmd_default_action;
 
   assign init_done  = lpmupd_init_done & aclupd_init_done;
@@ -225,57 +218,58 @@ module brl_top
   assign res_error     = key_res_result.error;
 
   brl_cmd u_cmd (
-      .clk                   (clk),
-      .rst_n                 (rst_sync_n),
-      .cmd_tvalid            (cmd_tvalid),
-      .cmd_tready            (cmd_tready),
-      .cmd_tdata             (cmd_tdata),
-      .cmd_tlast             (cmd_tlast),
-      .cpl_tvalid            (cpl_tvalid),
-      .cpl_tready            (cpl_tready),
-      .cpl_tdata             (cpl_tdata),
-      .cpl_tlast             (cpl_tlast),
-      .axil_awvalid          (axil_awvalid),
-      .axil_awready          (axil_awready),
-      .axil_awaddr           (axil_awaddr),
-      .axil_wvalid           (axil_wvalid),
-      .axil_wready           (axil_wready),
-      .axil_wdata            (axil_wdata),
-      .axil_wstrb            (axil_wstrb),
-      .axil_bvalid           (axil_bvalid),
-      .axil_bready           (axil_bready),
-      .axil_bresp            (axil_bresp),
-      .axil_arvalid          (axil_arvalid),
-      .axil_arready          (axil_arready),
-      .axil_araddr           (axil_araddr),
-      .axil_rvalid           (axil_rvalid),
-      .axil_rready           (axil_rready),
-      .axil_rdata            (axil_rdata),
-      .axil_rresp            (axil_rresp),
-      .cmd_lpmupd_valid      (cmd_lpmupd_valid),
-      .cmd_lpmupd_cmd        (cmd_lpmupd_cmd),
-      .lpmupd_cmd_ready      (lpmupd_cmd_ready),
-      .lpmupd_cmd_done_valid (lpmupd_cmd_done_valid),
-      .lpmupd_cmd_done_status(lpmupd_cmd_done_status),
-      .cmd_lpmupd_done_ready (cmd_lpmupd_done_ready),
-      .cmd_aclupd_valid      (cmd_aclupd_valid),
-      .cmd_aclupd_cmd        (cmd_aclupd_cmd),
-      .aclupd_cmd_ready      (aclupd_cmd_ready),
-      .aclupd_cmd_done_valid (aclupd_cmd_done_valid),
-      .aclupd_cmd_done_status(aclupd_cmd_done_status),
-      .cmd_aclupd_done_ready (cmd_aclupd_done_ready),
-      .init_done             (init_done),
-      .key_cmd_lookup_strobe (key_cmd_lookup_strobe),
-      .key_cmd_walk_strobe   (key_cmd_walk_strobe),
-      .arb_cmd_bubble_strobe (arb_cmd_bubble_strobe),
-      .lpmupd_busy           (route_busy),
-      .aclupd_busy           (aclupd_busy),
-      .aclupd_cleanup        (aclupd_cleanup),
-      .aclupd_version        (aclupd_version),
-      .lpmupd_cmd_stats      (lpmupd_cmd_stats),
-      .aclupd_cmd_stats      (aclupd_cmd_stats),
-      .alloc_cmd_free_words  (alloc_cmd_free_words),
-      .cmd_default_action    (cmd_default_action)
+      .clk                    (clk),
+      .rst_n                  (rst_sync_n),
+      .cmd_tvalid             (cmd_tvalid),
+      .cmd_tready             (cmd_tready),
+      .cmd_tdata              (cmd_tdata),
+      .cmd_tlast              (cmd_tlast),
+      .cpl_tvalid             (cpl_tvalid),
+      .cpl_tready             (cpl_tready),
+      .cpl_tdata              (cpl_tdata),
+      .cpl_tlast              (cpl_tlast),
+      .axil_awvalid           (axil_awvalid),
+      .axil_awready           (axil_awready),
+      .axil_awaddr            (axil_awaddr),
+      .axil_wvalid            (axil_wvalid),
+      .axil_wready            (axil_wready),
+      .axil_wdata             (axil_wdata),
+      .axil_wstrb             (axil_wstrb),
+      .axil_bvalid            (axil_bvalid),
+      .axil_bready            (axil_bready),
+      .axil_bresp             (axil_bresp),
+      .axil_arvalid           (axil_arvalid),
+      .axil_arready           (axil_arready),
+      .axil_araddr            (axil_araddr),
+      .axil_rvalid            (axil_rvalid),
+      .axil_rready            (axil_rready),
+      .axil_rdata             (axil_rdata),
+      .axil_rresp             (axil_rresp),
+      .cmd_lpmupd_valid       (cmd_lpmupd_valid),
+      .cmd_lpmupd_cmd         (cmd_lpmupd_cmd),
+      .lpmupd_cmd_ready       (lpmupd_cmd_ready),
+      .lpmupd_cmd_done_valid  (lpmupd_cmd_done_valid),
+      .lpmupd_cmd_done_status (lpmupd_cmd_done_status),
+      .cmd_lpmupd_done_ready  (cmd_lpmupd_done_ready),
+      .cmd_aclupd_valid       (cmd_aclupd_valid),
+      .cmd_aclupd_cmd         (cmd_aclupd_cmd),
+      .aclupd_cmd_ready       (aclupd_cmd_ready),
+      .aclupd_cmd_done_valid  (aclupd_cmd_done_valid),
+      .aclupd_cmd_done_status (aclupd_cmd_done_status),
+      .cmd_aclupd_done_ready  (cmd_aclupd_done_ready),
+      .init_done              (init_done),
+      .key_cmd_lookup_strobe  (key_cmd_lookup_strobe),
+      .key_cmd_walk_strobe    (key_cmd_walk_strobe),
+      .arb_cmd_bubble_strobe  (arb_cmd_bubble_strobe),
+      .lpmupd_busy            (route_busy),
+      .aclupd_busy            (aclupd_busy),
+      .aclupd_cleanup         (aclupd_cleanup),
+      .aclupd_version         (aclupd_version),
+      .lpmupd_cmd_stats       (lpmupd_cmd_stats),
+      .aclupd_cmd_stats       (aclupd_cmd_stats),
+      .alloc_cmd_free_words   (alloc_cmd_free_words),
+      .alloc_cmd_largest_class(alloc_cmd_largest_class),
+      .cmd_default_action     (cmd_default_action)
   );
 
   brl_key u_key (
@@ -325,12 +319,6 @@ module brl_top
       .lpmupd_arb_host_valid(lpmupd_arb_host_valid),
       .lpmupd_arb_host      (lpmupd_arb_host),
       .arb_lpmupd_host_grant(arb_lpmupd_host_grant),
-      .alloc_arb_node_valid (alloc_arb_node_valid),
-      .alloc_arb_node       (alloc_arb_node),
-      .arb_alloc_node_grant (arb_alloc_node_grant),
-      .alloc_arb_res_valid  (alloc_arb_res_valid),
-      .alloc_arb_res        (alloc_arb_res),
-      .arb_alloc_res_grant  (arb_alloc_res_grant),
       .aclupd_arb_valid     (aclupd_arb_valid),
       .aclupd_arb_acc       (aclupd_arb_acc),
       .arb_aclupd_grant     (arb_aclupd_grant),
@@ -451,15 +439,8 @@ module brl_top
       .lpmupd_alloc_free_valid(lpmupd_alloc_free_valid),
       .lpmupd_alloc_free      (lpmupd_alloc_free),
       .alloc_lpmupd_free_ready(alloc_lpmupd_free_ready),
-      .alloc_arb_node_valid   (alloc_arb_node_valid),
-      .alloc_arb_node         (alloc_arb_node),
-      .arb_alloc_node_grant   (arb_alloc_node_grant),
-      .alloc_arb_res_valid    (alloc_arb_res_valid),
-      .alloc_arb_res          (alloc_arb_res),
-      .arb_alloc_res_grant    (arb_alloc_res_grant),
-      .pipe_upd_node_rdata    (pipe_upd_node_rdata),
-      .pipe_upd_res_rdata     (pipe_upd_res_rdata),
       .alloc_cmd_free_words   (alloc_cmd_free_words),
+      .alloc_cmd_largest_class(alloc_cmd_largest_class),
       .alloc_busy             (alloc_busy)
   );
 

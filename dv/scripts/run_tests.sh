@@ -36,42 +36,31 @@ record() {
   fi
 }
 
-# One Verilator build; its status lands in <dir>.ok or <dir>.failed. Verilator
-# puts each test program's initial process, with every task inlined, into one
-# C++ function, and gcc takes over half an hour on it at -O1. We compile the
-# few very large files at -O0 and the rest, which holds the design, at -O1.
+# One Verilator build; its status lands in <dir>.ok or <dir>.failed. Every
+# file is compiled with optimization. The test program keeps each test in its
+# own process, so no generated function grows past what gcc handles at -O2.
 build() {
-  local dir=$1 top=$2
-  shift 2
+  local dir=$1 top=$2 jobs=$3
+  shift 3
   rm -rf "$dir" "$dir.ok" "$dir.failed"
   mkdir -p "$dir"
-  local mk="make -C $dir -f V$top.mk -j ${JOBS:-4} OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
   if verilator $SIM_FLAGS $DEFINES --main --exe --timing --top-module "$top" --Mdir "$dir" \
-      -o "V$top" "$@" >"$dir.build.log" 2>&1; then
-    local large small
-    large=$(cd "$dir" && find . -maxdepth 1 -name "V${top}*.cpp" -size +3M \
-      -printf '%f\n' | sed 's/\.cpp$/.o/')
-    small=$(cd "$dir" && ls V*.cpp | sed 's/\.cpp$/.o/' | grep -vxF "$large")
-    if $mk V${top}__pch.h.fast.gch V${top}__pch.h.slow.gch >>"$dir.build.log" 2>&1 &&
-      { [ -z "$large" ] || make -C "$dir" -f "V$top.mk" -j "${JOBS:-4}" OPT_FAST=-O0 \
-        OPT_SLOW=-O0 OPT_GLOBAL=-O1 VK_PCH_I_FAST="-include V${top}__pch.h" \
-        VK_PCH_I_SLOW="-include V${top}__pch.h" $large \
-        >>"$dir.build.log" 2>&1; } &&
-      $mk $small >>"$dir.build.log" 2>&1 &&
-      $mk "V$top" >>"$dir.build.log" 2>&1; then
-      touch "$dir.ok"
-      return
-    fi
+      -o "V$top" "$@" >"$dir.build.log" 2>&1 &&
+    make -C "$dir" -f "V$top.mk" -j "$jobs" OPT_FAST="${OPT_FAST:--O2}" \
+      OPT_SLOW="${OPT_SLOW:--O1}" OPT_GLOBAL="${OPT_GLOBAL:--O2}" "V$top" >>"$dir.build.log" 2>&1; then
+    touch "$dir.ok"
+    return
   fi
   touch "$dir.failed"
 }
 
-# Builds, all at once
+# Builds, all at once. The unit testbenches are small, so each compiles on one job
+# beside the top-level testbench.
 for unit in ${UNIT_TESTS:-}; do
-  build "$OUT/unit/$unit" "tb_$unit" -f "dv/unit/$unit/$unit.f" &
+  build "$OUT/unit/$unit" "tb_$unit" 1 -f "dv/unit/$unit/$unit.f" &
 done
 if [ -n "${TOP_TESTS:-}" ]; then
-  build "$OUT/tb" brl_tb -f "$RTL_F" dv/sva/*.sv -f dv/tb/brl_tb.f &
+  build "$OUT/tb" brl_tb "${JOBS:-4}" -f "$RTL_F" dv/sva/*.sv -f dv/tb/brl_tb.f &
 fi
 wait
 
@@ -79,7 +68,9 @@ wait
 run_one() {
   local bin=$1 log=$2
   shift 2
-  timeout "${RUN_TIMEOUT:-900}" "$bin" $PLUSARGS "$@" >"$log" 2>&1
+  # A build with coverage writes its data next to the log
+  timeout "${RUN_TIMEOUT:-900}" "$bin" $PLUSARGS "+verilator+coverage+file+${log%.log}.dat" "$@" \
+    >"$log" 2>&1
 }
 
 for unit in ${UNIT_TESTS:-}; do
