@@ -94,9 +94,9 @@ make targets.
      - high
      - The delete reserve is refilled from its own size's free list before a
        freed array is split, which keeps a flapping route's arrays whole.
-       Merging of adjacent free blocks is not built, so loading in rotated
-       order still strands space.
-     - ``route_flap`` and ``rotated_fill`` (``make perf``)
+       Rotated loading still stranded space until free blocks merged
+       (row 10).
+     - ``route_flap`` (``make perf``), and ``rotated_fill`` for the merge
    * - 9
      - An IPv4 lookup normalized to bits [127:96] can equal an IPv6 host
        route's address in the same VRF, and the host ways compared only VRF
