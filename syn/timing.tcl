@@ -22,45 +22,43 @@ report_checks -path_delay max -to $endpoints -group_path_count 10 -endpoint_path
   -format end >> $report
 report_checks -path_delay max -to $endpoints -fields {fanout} >> $report
 
-if { $stage != "6_final" } {
-  return
-}
-
-# Sign-off figures
-set block [ord::get_db_block]
-set microns [$block getDbUnitsPerMicron]
-set cells 0
-set macro_count 0
-set area 0.0
-foreach inst [$block getInsts] {
-  set master [$inst getMaster]
-  switch -glob [$master getType] {
-    BLOCK* { incr macro_count }
-    CORE_SPACER - CORE_WELLTAP - ENDCAP* { continue }
-    default { incr cells }
+# Sign-off figures after layout
+if { $stage == "6_final" } {
+  set block [ord::get_db_block]
+  set microns [$block getDbUnitsPerMicron]
+  set cells 0
+  set macro_count 0
+  set area 0.0
+  foreach inst [$block getInsts] {
+    set master [$inst getMaster]
+    switch -glob [$master getType] {
+      BLOCK* { incr macro_count }
+      CORE_SPACER - CORE_WELLTAP - ENDCAP* { continue }
+      default { incr cells }
+    }
+    set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $microns / $microns}]
   }
-  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $microns / $microns}]
-}
 
-# A signal net with two or more pins and no wire was never routed
-set unrouted 0
-foreach net [$block getNets] {
-  if { [$net getSigType] in {POWER GROUND} } {
-    continue
+  # A signal net with two or more pins and no wire was never routed
+  set unrouted 0
+  foreach net [$block getNets] {
+    if { [$net getSigType] in {POWER GROUND} } {
+      continue
+    }
+    if { [$net getITermCount] + [$net getBTermCount] >= 2 && [$net getWire] == "NULL" } {
+      incr unrouted
+    }
   }
-  if { [$net getITermCount] + [$net getBTermCount] >= 2 && [$net getWire] == "NULL" } {
-    incr unrouted
-  }
-}
 
-set signoff [open $::env(REPORTS_DIR)/brl_signoff.rpt w]
-puts $signoff "cells $cells"
-puts $signoff "macros $macro_count"
-puts $signoff [format "area_um2 %.0f" $area]
-foreach corner {WC BC} {
-  set scene [sta::find_scene $corner]
-  puts $signoff [format "setup_%s_ps %.1f" $corner [expr {[sta::worst_slack_scene $scene max] * 1e12}]]
-  puts $signoff [format "hold_%s_ps %.1f" $corner [expr {[sta::worst_slack_scene $scene min] * 1e12}]]
+  set signoff [open $::env(REPORTS_DIR)/brl_signoff.rpt w]
+  puts $signoff "cells $cells"
+  puts $signoff "macros $macro_count"
+  puts $signoff [format "area_um2 %.0f" $area]
+  foreach corner {WC BC} {
+    set scene [sta::find_scene $corner]
+    puts $signoff [format "setup_%s_ps %.1f" $corner [expr {[sta::worst_slack_scene $scene max] * 1e12}]]
+    puts $signoff [format "hold_%s_ps %.1f" $corner [expr {[sta::worst_slack_scene $scene min] * 1e12}]]
+  }
+  puts $signoff "unrouted_nets $unrouted"
+  close $signoff
 }
-puts $signoff "unrouted_nets $unrouted"
-close $signoff
