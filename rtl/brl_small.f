@@ -19,5 +19,6 @@ rtl/brl_alloc.sv
 rtl/brl_acl_stash.sv
 rtl/brl_acl_clean.sv
 rtl/brl_acl_upd.sv
+rtl/brl_cmd_regs.sv
 rtl/brl_cmd.sv
 rtl/brl_top.sv

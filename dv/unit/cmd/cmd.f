@@ -6,6 +6,7 @@
 -Wno-UNUSEDPARAM
 rtl/brl_pkg.sv
 rtl/brl_fifo.sv
+rtl/brl_cmd_regs.sv
 rtl/brl_cmd.sv
 dv/sva/brl_cmd_chk.sv
 dv/unit/cmd/tb_cmd.sv
