@@ -262,6 +262,12 @@ module brl_cmd_chk
 
 
   // Cover points, one per opcode and status it can return
+  // The other pairs never occur. An add removes nothing, so it never answers
+  // not found. A delete places nothing, so it never answers duplicate, and a
+  // route delete never answers table full because its arrays come from the
+  // allocator's delete reserve. An ACL delete only clears a live bit and
+  // allocates nothing. A commit only flips the active version and answers ok,
+  // or invalid when its framing is bad.
   function automatic logic completes(input logic [OPCODE_W-1:0] opcode, input status_e status);
     return cpl_leave && cpl_tdata[23:16] == opcode && cpl_tdata[27:24] == status;
   endfunction
@@ -274,11 +280,11 @@ module brl_cmd_chk
   cover property (completes(OP_ROUTE_ADD, STATUS_DUPLICATE));
   cov_route_add_invalid :
   cover property (completes(OP_ROUTE_ADD, STATUS_INVALID));
-  cov_route_delete_ok :
+  cov_route_del_ok :
   cover property (completes(OP_ROUTE_DEL, STATUS_OK));
-  cov_route_delete_not_found :
+  cov_route_del_not_found :
   cover property (completes(OP_ROUTE_DEL, STATUS_NOT_FOUND));
-  cov_route_delete_invalid :
+  cov_route_del_invalid :
   cover property (completes(OP_ROUTE_DEL, STATUS_INVALID));
   cov_acl_add_ok :
   cover property (completes(OP_ACL_ADD, STATUS_OK));
@@ -288,15 +294,15 @@ module brl_cmd_chk
   cover property (completes(OP_ACL_ADD, STATUS_DUPLICATE));
   cov_acl_add_invalid :
   cover property (completes(OP_ACL_ADD, STATUS_INVALID));
-  cov_acl_delete_ok :
+  cov_acl_del_ok :
   cover property (completes(OP_ACL_DEL, STATUS_OK));
-  cov_acl_delete_not_found :
+  cov_acl_del_not_found :
   cover property (completes(OP_ACL_DEL, STATUS_NOT_FOUND));
-  cov_acl_delete_invalid :
+  cov_acl_del_invalid :
   cover property (completes(OP_ACL_DEL, STATUS_INVALID));
-  cov_commit_ok :
+  cov_acl_commit_ok :
   cover property (completes(OP_ACL_COMMIT, STATUS_OK));
-  cov_commit_invalid :
+  cov_acl_commit_invalid :
   cover property (completes(OP_ACL_COMMIT, STATUS_INVALID));
 
 endmodule
