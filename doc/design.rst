@@ -82,7 +82,9 @@ In every cycle the pipe reports which banks a lookup or a walk uses in that
 same cycle (``pipe_arb_*_use``, ``probe_arb_acl_use``). These signals come from
 registers through a few gates. ``brl_slot_arb`` grants at most one update-side
 request per bank, only in a cycle the bank is not used by the pipeline, and
-passes the granted access to the bank (``arb_pipe_*``, ``arb_probe_acl``).
+raises the bank's update valid (``arb_pipe_*_valid``, ``arb_probe_acl_valid``).
+The access struct itself is wired from the client straight to the bank, so the
+bank takes it whenever that valid is high.
 
 An update client holds a request (``*_valid`` and the access struct) stable
 until the cycle it is granted. The grant is combinational and takes effect in
@@ -445,7 +447,7 @@ neighbours, which it sees only as ports.
 =================  ==========================================================
 Run                Contents
 =================  ==========================================================
-``brl_key``        intake, credit counter, result FIFO (flops)
+``brl_key``        intake, credit counter, result FIFO (one-port RAM of pairs)
 ``brl_slot_arb``   per-bank arbitration, forced bubble
 ``brl_cmd``        command framing and decode, queues, completion merge,
                    registers
@@ -459,12 +461,14 @@ Run                Contents
 
 The floorplan is set by utilization, with 40% of the core for cells and
 macros, a placement density of 0.60 and a halo of 2 um around every macro.
-``brl_slot_arb``, ``brl_acl_upd`` and ``brl_acl_probe`` each have 30,000 to
-35,000 ports, because the bank accesses, the read data and the stash cross
-between them as flat buses. A core sized by their cells has room for fewer
-than 3,000 pins on its edge, so every run gets an empty ring of 80 um around
-the core and puts pins on every track of M4 to M7. The ring costs the other
-units only area, and it adds about 80 um of wire to every port.
+``brl_acl_upd`` and ``brl_acl_probe`` each have 30,000 to 35,000 ports,
+because the bank accesses, the read data and the stash cross between them as
+flat buses. A core sized by their cells has room for fewer than 3,000 pins on
+its edge, so every run gets an empty ring of 80 um around the core and puts
+pins on every track of M4 to M7. The ring costs the other units only area, and
+it adds about 80 um of wire to every port. ``brl_slot_arb`` has only the
+valids and grants as ports, because the access words go from the engines
+straight to the banks.
 
 Every port has a maximum and a minimum delay against the 400 MHz clock. An
 input arrives at most 1,000 ps and at least 300 ps after the clock edge, and an

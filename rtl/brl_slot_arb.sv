@@ -19,36 +19,28 @@ module brl_slot_arb
     input logic [ HOST_WAYS-1:0] pipe_arb_host_use,
     input logic                  probe_arb_acl_use,
 
-    input  logic      lpmupd_arb_root_valid,
-    input  root_acc_t lpmupd_arb_root,
-    output logic      arb_lpmupd_root_grant,
+    // Requests and grants. The access words go from the requester straight to
+    // the bank, so only the valids pass through here.
+    input  logic lpmupd_arb_root_valid,
+    output logic arb_lpmupd_root_grant,
 
-    input  logic      [NUM_LEVELS-1:0] lpmupd_arb_node_valid,
-    input  node_acc_t [NUM_LEVELS-1:0] lpmupd_arb_node,
-    output logic      [NUM_LEVELS-1:0] arb_lpmupd_node_grant,
+    input  logic [NUM_LEVELS-1:0] lpmupd_arb_node_valid,
+    output logic [NUM_LEVELS-1:0] arb_lpmupd_node_grant,
 
-    input  logic     lpmupd_arb_res_valid,
-    input  res_acc_t lpmupd_arb_res,
-    output logic     arb_lpmupd_res_grant,
+    input  logic lpmupd_arb_res_valid,
+    output logic arb_lpmupd_res_grant,
 
-    input  logic      [HOST_WAYS-1:0] lpmupd_arb_host_valid,
-    input  host_acc_t [HOST_WAYS-1:0] lpmupd_arb_host,
-    output logic      [HOST_WAYS-1:0] arb_lpmupd_host_grant,
+    input  logic [HOST_WAYS-1:0] lpmupd_arb_host_valid,
+    output logic [HOST_WAYS-1:0] arb_lpmupd_host_grant,
 
-    input  logic     [NUM_TUPLES-1:0][1:0] aclupd_arb_valid,
-    input  acl_acc_t [NUM_TUPLES-1:0][1:0] aclupd_arb_acc,
-    output logic     [NUM_TUPLES-1:0][1:0] arb_aclupd_grant,
+    input  logic [NUM_TUPLES-1:0][1:0] aclupd_arb_valid,
+    output logic [NUM_TUPLES-1:0][1:0] arb_aclupd_grant,
 
-    output logic                            arb_pipe_root_valid,
-    output root_acc_t                       arb_pipe_root,
-    output logic      [NUM_LEVELS-1:0]      arb_pipe_node_valid,
-    output node_acc_t [NUM_LEVELS-1:0]      arb_pipe_node,
-    output logic                            arb_pipe_res_valid,
-    output res_acc_t                        arb_pipe_res,
-    output logic      [ HOST_WAYS-1:0]      arb_pipe_host_valid,
-    output host_acc_t [ HOST_WAYS-1:0]      arb_pipe_host,
-    output logic      [NUM_TUPLES-1:0][1:0] arb_probe_acl_valid,
-    output acl_acc_t  [NUM_TUPLES-1:0][1:0] arb_probe_acl
+    output logic                       arb_pipe_root_valid,
+    output logic [NUM_LEVELS-1:0]      arb_pipe_node_valid,
+    output logic                       arb_pipe_res_valid,
+    output logic [ HOST_WAYS-1:0]      arb_pipe_host_valid,
+    output logic [NUM_TUPLES-1:0][1:0] arb_probe_acl_valid
 );
 
   localparam int RUN_W = $clog2(BUBBLE_PERIOD);
@@ -62,25 +54,20 @@ module brl_slot_arb
   // Root table and host ways
   assign arb_lpmupd_root_grant = lpmupd_arb_root_valid & ~pipe_arb_root_use;
   assign arb_pipe_root_valid = arb_lpmupd_root_grant;
-  assign arb_pipe_root = lpmupd_arb_root;
 
   assign arb_lpmupd_host_grant = lpmupd_arb_host_valid & ~pipe_arb_host_use;
   assign arb_pipe_host_valid = arb_lpmupd_host_grant;
-  assign arb_pipe_host = lpmupd_arb_host;
 
   // Node banks and result bank
   assign arb_lpmupd_node_grant = lpmupd_arb_node_valid & ~pipe_arb_node_use;
   assign arb_pipe_node_valid = arb_lpmupd_node_grant;
-  assign arb_pipe_node = lpmupd_arb_node;
 
   assign arb_lpmupd_res_grant = lpmupd_arb_res_valid & ~pipe_arb_res_use;
   assign arb_pipe_res_valid = arb_lpmupd_res_grant;
-  assign arb_pipe_res = lpmupd_arb_res;
 
   // ACL banks
   assign arb_aclupd_grant = aclupd_arb_valid & {NUM_TUPLES * 2{~probe_arb_acl_use}};
   assign arb_probe_acl_valid = arb_aclupd_grant;
-  assign arb_probe_acl = aclupd_arb_acc;
 
   // Waiting update work
   assign update_wait = lpmupd_walk_pending

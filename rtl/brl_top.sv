@@ -114,17 +114,13 @@ module brl_top
   acl_acc_t          [NUM_TUPLES-1:0][1:0] aclupd_arb_acc;
   logic              [NUM_TUPLES-1:0][1:0] arb_aclupd_grant;
 
-  // Granted update accesses
+  // Granted update accesses. The access words go from the engines straight to
+  // the banks.
   logic                                    arb_pipe_root_valid;
-  root_acc_t                               arb_pipe_root;
   logic              [NUM_LEVELS-1:0]      arb_pipe_node_valid;
-  node_acc_t         [NUM_LEVELS-1:0]      arb_pipe_node;
   logic                                    arb_pipe_res_valid;
-  res_acc_t                                arb_pipe_res;
   logic              [ HOST_WAYS-1:0]      arb_pipe_host_valid;
-  host_acc_t         [ HOST_WAYS-1:0]      arb_pipe_host;
   logic              [NUM_TUPLES-1:0][1:0] arb_probe_acl_valid;
-  acl_acc_t          [NUM_TUPLES-1:0][1:0] arb_probe_acl;
 
   // Bank read data, one clock after the access
   root_entry_t                             pipe_upd_root_rdata;
@@ -308,30 +304,20 @@ module brl_top
       .pipe_arb_host_use    (pipe_arb_host_use),
       .probe_arb_acl_use    (probe_arb_acl_use),
       .lpmupd_arb_root_valid(lpmupd_arb_root_valid),
-      .lpmupd_arb_root      (lpmupd_arb_root),
       .arb_lpmupd_root_grant(arb_lpmupd_root_grant),
       .lpmupd_arb_node_valid(lpmupd_arb_node_valid),
-      .lpmupd_arb_node      (lpmupd_arb_node),
       .arb_lpmupd_node_grant(arb_lpmupd_node_grant),
       .lpmupd_arb_res_valid (lpmupd_arb_res_valid),
-      .lpmupd_arb_res       (lpmupd_arb_res),
       .arb_lpmupd_res_grant (arb_lpmupd_res_grant),
       .lpmupd_arb_host_valid(lpmupd_arb_host_valid),
-      .lpmupd_arb_host      (lpmupd_arb_host),
       .arb_lpmupd_host_grant(arb_lpmupd_host_grant),
       .aclupd_arb_valid     (aclupd_arb_valid),
-      .aclupd_arb_acc       (aclupd_arb_acc),
       .arb_aclupd_grant     (arb_aclupd_grant),
       .arb_pipe_root_valid  (arb_pipe_root_valid),
-      .arb_pipe_root        (arb_pipe_root),
       .arb_pipe_node_valid  (arb_pipe_node_valid),
-      .arb_pipe_node        (arb_pipe_node),
       .arb_pipe_res_valid   (arb_pipe_res_valid),
-      .arb_pipe_res         (arb_pipe_res),
       .arb_pipe_host_valid  (arb_pipe_host_valid),
-      .arb_pipe_host        (arb_pipe_host),
-      .arb_probe_acl_valid  (arb_probe_acl_valid),
-      .arb_probe_acl        (arb_probe_acl)
+      .arb_probe_acl_valid  (arb_probe_acl_valid)
   );
 
   brl_lpm_pipe u_lpm_pipe (
@@ -343,13 +329,13 @@ module brl_top
       .pipe_arb_res_use           (pipe_arb_res_use),
       .pipe_arb_host_use          (pipe_arb_host_use),
       .arb_pipe_root_valid        (arb_pipe_root_valid),
-      .arb_pipe_root              (arb_pipe_root),
+      .arb_pipe_root              (lpmupd_arb_root),
       .arb_pipe_node_valid        (arb_pipe_node_valid),
-      .arb_pipe_node              (arb_pipe_node),
+      .arb_pipe_node              (lpmupd_arb_node),
       .arb_pipe_res_valid         (arb_pipe_res_valid),
-      .arb_pipe_res               (arb_pipe_res),
+      .arb_pipe_res               (lpmupd_arb_res),
       .arb_pipe_host_valid        (arb_pipe_host_valid),
-      .arb_pipe_host              (arb_pipe_host),
+      .arb_pipe_host              (lpmupd_arb_host),
       .pipe_upd_root_rdata        (pipe_upd_root_rdata),
       .pipe_upd_node_rdata        (pipe_upd_node_rdata),
       .pipe_upd_res_rdata         (pipe_upd_res_rdata),
@@ -375,7 +361,7 @@ module brl_top
       .cmd_default_action (cmd_default_action),
       .probe_arb_acl_use  (probe_arb_acl_use),
       .arb_probe_acl_valid(arb_probe_acl_valid),
-      .arb_probe_acl      (arb_probe_acl),
+      .arb_probe_acl      (aclupd_arb_acc),
       .probe_aclupd_rdata (probe_aclupd_rdata),
       .probe_pipe_result  (probe_pipe_result)
   );

@@ -15,25 +15,20 @@ module brl_slot_arb_chk
     input logic [ HOST_WAYS-1:0] pipe_arb_host_use,
     input logic                  probe_arb_acl_use,
 
-    input logic      lpmupd_arb_root_valid,
-    input root_acc_t lpmupd_arb_root,
-    input logic      arb_lpmupd_root_grant,
+    input logic lpmupd_arb_root_valid,
+    input logic arb_lpmupd_root_grant,
 
-    input logic      [NUM_LEVELS-1:0] lpmupd_arb_node_valid,
-    input node_acc_t [NUM_LEVELS-1:0] lpmupd_arb_node,
-    input logic      [NUM_LEVELS-1:0] arb_lpmupd_node_grant,
+    input logic [NUM_LEVELS-1:0] lpmupd_arb_node_valid,
+    input logic [NUM_LEVELS-1:0] arb_lpmupd_node_grant,
 
-    input logic     lpmupd_arb_res_valid,
-    input res_acc_t lpmupd_arb_res,
-    input logic     arb_lpmupd_res_grant,
+    input logic lpmupd_arb_res_valid,
+    input logic arb_lpmupd_res_grant,
 
-    input logic      [HOST_WAYS-1:0] lpmupd_arb_host_valid,
-    input host_acc_t [HOST_WAYS-1:0] lpmupd_arb_host,
-    input logic      [HOST_WAYS-1:0] arb_lpmupd_host_grant,
+    input logic [HOST_WAYS-1:0] lpmupd_arb_host_valid,
+    input logic [HOST_WAYS-1:0] arb_lpmupd_host_grant,
 
-    input logic     [NUM_TUPLES-1:0][1:0] aclupd_arb_valid,
-    input acl_acc_t [NUM_TUPLES-1:0][1:0] aclupd_arb_acc,
-    input logic     [NUM_TUPLES-1:0][1:0] arb_aclupd_grant
+    input logic [NUM_TUPLES-1:0][1:0] aclupd_arb_valid,
+    input logic [NUM_TUPLES-1:0][1:0] arb_aclupd_grant
 );
 
   localparam int RUN_W = $clog2(BUBBLE_PERIOD) + 1;
@@ -58,9 +53,7 @@ module brl_slot_arb_chk
         lpmupd_arb_node_valid[level] && !pipe_arb_node_use[level]);
     lpmupd_held :
     assert property (lpmupd_arb_node_valid[level] && !arb_lpmupd_node_grant[level] |=>
-        lpmupd_arb_node_valid[level] && $stable(
-        lpmupd_arb_node[level]
-    ));
+        lpmupd_arb_node_valid[level]);
   end
 
   for (genvar way = 0; way < HOST_WAYS; way++) begin : g_host
@@ -69,9 +62,7 @@ module brl_slot_arb_chk
         lpmupd_arb_host_valid[way] && !pipe_arb_host_use[way]);
     held :
     assert property (lpmupd_arb_host_valid[way] && !arb_lpmupd_host_grant[way] |=>
-        lpmupd_arb_host_valid[way] && $stable(
-        lpmupd_arb_host[way]
-    ));
+        lpmupd_arb_host_valid[way]);
   end
 
   for (genvar tuple = 0; tuple < NUM_TUPLES; tuple++) begin : g_tuple
@@ -81,23 +72,15 @@ module brl_slot_arb_chk
           aclupd_arb_valid[tuple][way] && !probe_arb_acl_use);
       held :
       assert property (aclupd_arb_valid[tuple][way] && !arb_aclupd_grant[tuple][way] |=>
-          aclupd_arb_valid[tuple][way] && $stable(
-          aclupd_arb_acc[tuple][way]
-      ));
+          aclupd_arb_valid[tuple][way]);
     end
   end
 
   // Requests held until granted
   root_held :
-  assert property (lpmupd_arb_root_valid && !arb_lpmupd_root_grant |=>
-      lpmupd_arb_root_valid && $stable(
-      lpmupd_arb_root
-  ));
+  assert property (lpmupd_arb_root_valid && !arb_lpmupd_root_grant |=> lpmupd_arb_root_valid);
   res_lpmupd_held :
-  assert property (lpmupd_arb_res_valid && !arb_lpmupd_res_grant |=>
-      lpmupd_arb_res_valid && $stable(
-      lpmupd_arb_res
-  ));
+  assert property (lpmupd_arb_res_valid && !arb_lpmupd_res_grant |=> lpmupd_arb_res_valid);
 
   // Bubble bookkeeping
   always_ff @(posedge clk or negedge rst_n) begin

@@ -88,15 +88,10 @@ module tb_keyarb;
   acl_acc_t    [ NUM_TUPLES-1:0][1:0] aclupd_arb_acc;
   logic        [ NUM_TUPLES-1:0][1:0] arb_aclupd_grant;
   logic                               arb_pipe_root_valid;
-  root_acc_t                          arb_pipe_root;
   logic        [ NUM_LEVELS-1:0]      arb_pipe_node_valid;
-  node_acc_t   [ NUM_LEVELS-1:0]      arb_pipe_node;
   logic                               arb_pipe_res_valid;
-  res_acc_t                           arb_pipe_res;
   logic        [  HOST_WAYS-1:0]      arb_pipe_host_valid;
-  host_acc_t   [  HOST_WAYS-1:0]      arb_pipe_host;
   logic        [ NUM_TUPLES-1:0][1:0] arb_probe_acl_valid;
-  acl_acc_t    [ NUM_TUPLES-1:0][1:0] arb_probe_acl;
 
   // Update clients, flattened
   logic        [NUM_CLIENTS-1:0]      client_valid;
@@ -182,30 +177,20 @@ module tb_keyarb;
       .pipe_arb_host_use    (pipe_arb_host_use),
       .probe_arb_acl_use    (probe_arb_acl_use),
       .lpmupd_arb_root_valid(lpmupd_arb_root_valid),
-      .lpmupd_arb_root      (lpmupd_arb_root),
       .arb_lpmupd_root_grant(arb_lpmupd_root_grant),
       .lpmupd_arb_node_valid(lpmupd_arb_node_valid),
-      .lpmupd_arb_node      (lpmupd_arb_node),
       .arb_lpmupd_node_grant(arb_lpmupd_node_grant),
       .lpmupd_arb_res_valid (lpmupd_arb_res_valid),
-      .lpmupd_arb_res       (lpmupd_arb_res),
       .arb_lpmupd_res_grant (arb_lpmupd_res_grant),
       .lpmupd_arb_host_valid(lpmupd_arb_host_valid),
-      .lpmupd_arb_host      (lpmupd_arb_host),
       .arb_lpmupd_host_grant(arb_lpmupd_host_grant),
       .aclupd_arb_valid     (aclupd_arb_valid),
-      .aclupd_arb_acc       (aclupd_arb_acc),
       .arb_aclupd_grant     (arb_aclupd_grant),
       .arb_pipe_root_valid  (arb_pipe_root_valid),
-      .arb_pipe_root        (arb_pipe_root),
       .arb_pipe_node_valid  (arb_pipe_node_valid),
-      .arb_pipe_node        (arb_pipe_node),
       .arb_pipe_res_valid   (arb_pipe_res_valid),
-      .arb_pipe_res         (arb_pipe_res),
       .arb_pipe_host_valid  (arb_pipe_host_valid),
-      .arb_pipe_host        (arb_pipe_host),
-      .arb_probe_acl_valid  (arb_probe_acl_valid),
-      .arb_probe_acl        (arb_probe_acl)
+      .arb_probe_acl_valid  (arb_probe_acl_valid)
   );
 
   // Helpers
@@ -335,23 +320,24 @@ module tb_keyarb;
     end
   end
 
-  // Bank use and granted accesses, by bank
+  // Bank use and granted accesses, by bank. The access words reach the banks
+  // straight from the clients, as in brl_top.
   always_comb begin
     bank_use[0] = pipe_arb_root_use;
     bank_out_valid[0] = arb_pipe_root_valid;
-    bank_out_data[0] = WIDE_W'(arb_pipe_root);
+    bank_out_data[0] = WIDE_W'(lpmupd_arb_root);
     for (int level = 0; level < NUM_LEVELS; level++) begin
       bank_use[1+level] = pipe_arb_node_use[level];
       bank_out_valid[1+level] = arb_pipe_node_valid[level];
-      bank_out_data[1+level] = WIDE_W'(arb_pipe_node[level]);
+      bank_out_data[1+level] = WIDE_W'(lpmupd_arb_node[level]);
     end
     bank_use[BANK_RES] = pipe_arb_res_use;
     bank_out_valid[BANK_RES] = arb_pipe_res_valid;
-    bank_out_data[BANK_RES] = WIDE_W'(arb_pipe_res);
+    bank_out_data[BANK_RES] = WIDE_W'(lpmupd_arb_res);
     for (int way = 0; way < HOST_WAYS; way++) begin
       bank_use[BANK_HOST+way] = pipe_arb_host_use[way];
       bank_out_valid[BANK_HOST+way] = arb_pipe_host_valid[way];
-      bank_out_data[BANK_HOST+way] = WIDE_W'(arb_pipe_host[way]);
+      bank_out_data[BANK_HOST+way] = WIDE_W'(lpmupd_arb_host[way]);
     end
     bank_use[BANK_ACL] = probe_arb_acl_use;
     bank_out_valid[BANK_ACL] = |arb_probe_acl_valid;
@@ -575,10 +561,6 @@ module tb_keyarb;
       tuple = (client - CLIENT_ACL) / 2;
       way   = (client - CLIENT_ACL) % 2;
       if (arb_probe_acl_valid[tuple][way] !== client_grant[client]) fail("ACL valid differs");
-      if (client_grant[client] && arb_probe_acl[tuple][way] != client_data[client][$bits(
-              acl_acc_t
-          )-1:0])
-        fail("ACL access differs");
     end
 
     // Throughput windows
