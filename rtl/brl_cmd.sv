@@ -1,8 +1,9 @@
-// Command path and register block. We gather the beats of a command packet
-// into field registers, check and normalize the finished packet, and hand it to
-// the route or ACL engine queue while an order FIFO records who owns it. The
-// head of the order FIFO decides which engine's completion is taken next, so
-// the engines run in parallel and completions still leave in command order.
+// Command path. We gather the beats of a command packet into field registers,
+// check and normalize the finished packet, and hand it to the route or ACL
+// engine queue while an order FIFO records who owns it. The head of the order
+// FIFO decides which engine's completion is taken next, so the engines run in
+// parallel and completions still leave in command order. The AXI4-Lite
+// registers sit in brl_cmd_regs.
 module brl_cmd
   import brl_pkg::*;
 (
