@@ -261,13 +261,26 @@ module brl_cmd_chk
   assert property (32'(route_count) <= 32'(order_count) && 32'(acl_count) <= 32'(order_count));
 
 
+  // Opcode and status pairs that can complete. An add removes nothing, so it
+  // never answers not found. A delete places nothing, so it never answers
+  // duplicate, and a route delete never answers table full because its arrays
+  // come from the allocator's delete reserve. An ACL delete only clears a live
+  // bit and allocates nothing. A commit only flips the active version and
+  // answers ok, or invalid when its framing is bad.
+  function automatic logic pair_possible(input logic [OPCODE_W-1:0] opcode, input status_e status);
+    unique case (opcode)
+      OP_ROUTE_ADD, OP_ACL_ADD: return status != STATUS_NOT_FOUND;
+      OP_ROUTE_DEL: return status inside {STATUS_OK, STATUS_NOT_FOUND, STATUS_INVALID};
+      OP_ACL_DEL: return status inside {STATUS_OK, STATUS_NOT_FOUND, STATUS_INVALID};
+      OP_ACL_COMMIT: return status inside {STATUS_OK, STATUS_INVALID};
+      default: return status == STATUS_INVALID;
+    endcase
+  endfunction
+
+  cpl_pair_possible :
+  assert property (cpl_leave |-> pair_possible(cpl_tdata[23:16], status_e'(cpl_tdata[27:24])));
+
   // Cover points, one per opcode and status it can return
-  // The other pairs never occur. An add removes nothing, so it never answers
-  // not found. A delete places nothing, so it never answers duplicate, and a
-  // route delete never answers table full because its arrays come from the
-  // allocator's delete reserve. An ACL delete only clears a live bit and
-  // allocates nothing. A commit only flips the active version and answers ok,
-  // or invalid when its framing is bad.
   function automatic logic completes(input logic [OPCODE_W-1:0] opcode, input status_e status);
     return cpl_leave && cpl_tdata[23:16] == opcode && cpl_tdata[27:24] == status;
   endfunction

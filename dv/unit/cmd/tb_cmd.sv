@@ -229,6 +229,39 @@ module tb_cmd;
     return $urandom_range(99) < percent;
   endfunction
 
+  // Engine answers, drawn from the statuses each command kind can return
+  function automatic status_e route_answer(input route_cmd_t c);
+    if (c.del) return chance(50) ? STATUS_OK : STATUS_NOT_FOUND;
+    unique case ($urandom_range(
+        2
+    ))
+      0: return STATUS_OK;
+      1: return STATUS_TABLE_FULL;
+      default: return STATUS_DUPLICATE;
+    endcase
+  endfunction
+
+  function automatic status_e acl_answer(input acl_cmd_t c);
+    if (c.op == ACL_OP_COMMIT) return STATUS_OK;
+    if (c.op == ACL_OP_DEL) begin
+      unique case ($urandom_range(
+          2
+      ))
+        0: return STATUS_OK;
+        1: return STATUS_NOT_FOUND;
+        default: return STATUS_INVALID;
+      endcase
+    end
+    unique case ($urandom_range(
+        3
+    ))
+      0: return STATUS_OK;
+      1: return STATUS_TABLE_FULL;
+      2: return STATUS_DUPLICATE;
+      default: return STATUS_INVALID;
+    endcase
+  endfunction
+
   function automatic bit [127:0] random128();
     return {$urandom(), $urandom(), $urandom(), $urandom()};
   endfunction
@@ -589,7 +622,7 @@ module tb_cmd;
       end else if (!lpmupd_cmd_done_valid && route_engine_q.size() > 0) begin
         if (chance(route_done_percent)) begin
           lpmupd_cmd_done_valid  <= 1'b1;
-          lpmupd_cmd_done_status <= status_e'($urandom_range(4));
+          lpmupd_cmd_done_status <= route_answer(route_engine_q[0]);
         end
       end
     end
@@ -623,7 +656,7 @@ module tb_cmd;
       end else if (!aclupd_cmd_done_valid && acl_engine_q.size() > 0) begin
         if (chance(acl_done_percent)) begin
           aclupd_cmd_done_valid  <= 1'b1;
-          aclupd_cmd_done_status <= status_e'($urandom_range(4));
+          aclupd_cmd_done_status <= acl_answer(acl_engine_q[0]);
         end
       end
     end
