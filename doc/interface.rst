@@ -249,7 +249,8 @@ Beat        Bits       Field
 ==========  =========  =======================================================
 
 ACL commit makes the staged version the active one in one step and starts the
-next staged version as a copy of it.
+next staged version as a copy of it. It completes with ok, or with invalid when
+its packet is malformed.
 
 Argument checks
 ~~~~~~~~~~~~~~~
