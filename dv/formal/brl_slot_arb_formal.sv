@@ -16,20 +16,11 @@ module brl_slot_arb_formal
     input logic [NUM_LEVELS-1:0] walk_node_need,
     input logic                  walk_host_need,
 
-    input logic                            lpmupd_arb_root_valid,
-    input root_acc_t                       lpmupd_arb_root,
-    input logic      [NUM_LEVELS-1:0]      lpmupd_arb_node_valid,
-    input node_acc_t [NUM_LEVELS-1:0]      lpmupd_arb_node,
-    input logic                            lpmupd_arb_res_valid,
-    input res_acc_t                        lpmupd_arb_res,
-    input logic      [ HOST_WAYS-1:0]      lpmupd_arb_host_valid,
-    input host_acc_t [ HOST_WAYS-1:0]      lpmupd_arb_host,
-    input logic      [NUM_LEVELS-1:0]      alloc_arb_node_valid,
-    input node_acc_t [NUM_LEVELS-1:0]      alloc_arb_node,
-    input logic                            alloc_arb_res_valid,
-    input res_acc_t                        alloc_arb_res,
-    input logic      [NUM_TUPLES-1:0][1:0] aclupd_arb_valid,
-    input acl_acc_t  [NUM_TUPLES-1:0][1:0] aclupd_arb_acc
+    input logic                       lpmupd_arb_root_valid,
+    input logic [NUM_LEVELS-1:0]      lpmupd_arb_node_valid,
+    input logic                       lpmupd_arb_res_valid,
+    input logic [ HOST_WAYS-1:0]      lpmupd_arb_host_valid,
+    input logic [NUM_TUPLES-1:0][1:0] aclupd_arb_valid
 );
 
   // A request waits at most a bubble period for the bubble to be forced, plus
@@ -50,43 +41,36 @@ module brl_slot_arb_formal
     logic waited;
   } slot_t;
 
-  logic                            rst_n;
-  logic                            started_q = 1'b0;
+  logic                        rst_n;
+  logic                        started_q = 1'b0;
 
-  logic                            key_arb_intake_busy;
-  logic                            walk_accept;
-  logic                            arb_key_bubble;
-  logic                            arb_cmd_bubble_strobe;
-  slot_t                           slot_q                [     SLOTS];
-  logic                            pipe_arb_root_use;
-  logic      [NUM_LEVELS-1:0]      pipe_arb_node_use;
-  logic                            pipe_arb_res_use;
-  logic      [ HOST_WAYS-1:0]      pipe_arb_host_use;
-  logic                            probe_arb_acl_use;
-  logic                            arb_lpmupd_root_grant;
-  logic      [NUM_LEVELS-1:0]      arb_lpmupd_node_grant;
-  logic                            arb_lpmupd_res_grant;
-  logic      [ HOST_WAYS-1:0]      arb_lpmupd_host_grant;
-  logic      [NUM_LEVELS-1:0]      arb_alloc_node_grant;
-  logic                            arb_alloc_res_grant;
-  logic      [NUM_TUPLES-1:0][1:0] arb_aclupd_grant;
-  logic                            arb_pipe_root_valid;
-  root_acc_t                       arb_pipe_root;
-  logic      [NUM_LEVELS-1:0]      arb_pipe_node_valid;
-  node_acc_t [NUM_LEVELS-1:0]      arb_pipe_node;
-  logic                            arb_pipe_res_valid;
-  res_acc_t                        arb_pipe_res;
-  logic      [ HOST_WAYS-1:0]      arb_pipe_host_valid;
-  host_acc_t [ HOST_WAYS-1:0]      arb_pipe_host;
-  logic      [NUM_TUPLES-1:0][1:0] arb_probe_acl_valid;
-  acl_acc_t  [NUM_TUPLES-1:0][1:0] arb_probe_acl;
+  logic                        key_arb_intake_busy;
+  logic                        walk_accept;
+  logic                        arb_key_bubble;
+  logic                        arb_cmd_bubble_strobe;
+  slot_t                       slot_q                [     SLOTS];
+  logic                        pipe_arb_root_use;
+  logic  [NUM_LEVELS-1:0]      pipe_arb_node_use;
+  logic                        pipe_arb_res_use;
+  logic  [ HOST_WAYS-1:0]      pipe_arb_host_use;
+  logic                        probe_arb_acl_use;
+  logic                        arb_lpmupd_root_grant;
+  logic  [NUM_LEVELS-1:0]      arb_lpmupd_node_grant;
+  logic                        arb_lpmupd_res_grant;
+  logic  [ HOST_WAYS-1:0]      arb_lpmupd_host_grant;
+  logic  [NUM_TUPLES-1:0][1:0] arb_aclupd_grant;
+  logic                        arb_pipe_root_valid;
+  logic  [NUM_LEVELS-1:0]      arb_pipe_node_valid;
+  logic                        arb_pipe_res_valid;
+  logic  [ HOST_WAYS-1:0]      arb_pipe_host_valid;
+  logic  [NUM_TUPLES-1:0][1:0] arb_probe_acl_valid;
 
-  logic      [    WAIT_W-1:0]      root_wait_q;
-  logic      [    WAIT_W-1:0]      res_wait_q;
-  logic      [    WAIT_W-1:0]      node_wait_q           [NUM_LEVELS];
-  logic      [    WAIT_W-1:0]      host_wait_q           [ HOST_WAYS];
-  logic      [    WAIT_W-1:0]      acl_wait_q            [NUM_TUPLES] [2];
-  logic                            update_waiting;
+  logic  [    WAIT_W-1:0]      root_wait_q;
+  logic  [    WAIT_W-1:0]      res_wait_q;
+  logic  [    WAIT_W-1:0]      node_wait_q           [NUM_LEVELS];
+  logic  [    WAIT_W-1:0]      host_wait_q           [ HOST_WAYS];
+  logic  [    WAIT_W-1:0]      acl_wait_q            [NUM_TUPLES] [2];
+  logic                        update_waiting;
 
   // Reset in the first clock only
   always_ff @(posedge clk) started_q <= 1'b1;
@@ -125,9 +109,6 @@ module brl_slot_arb_formal
           slot_q[stg_level_acc(level)].walk & walk_node_need[level] & ~lpmupd_arb_node_valid[level];
     end
   end
-
-  // The node and result banks have the route engine as their only client
-  always_comb assume (alloc_arb_node_valid == '0 && !alloc_arb_res_valid);
 
   // Wait counters
   function automatic logic [WAIT_W-1:0] next_wait(input logic [WAIT_W-1:0] count, input logic valid,
@@ -173,9 +154,7 @@ module brl_slot_arb_formal
     if (rst_n) begin
       assert (!(arb_lpmupd_root_grant && pipe_arb_root_use));
       assert (!(arb_pipe_res_valid && pipe_arb_res_use));
-      assert (!(arb_lpmupd_res_grant && arb_alloc_res_grant));
       assert ((arb_pipe_node_valid & pipe_arb_node_use) == '0);
-      assert ((arb_lpmupd_node_grant & arb_alloc_node_grant) == '0);
       assert ((arb_pipe_host_valid & pipe_arb_host_use) == '0);
       assert (!(arb_probe_acl_valid != '0 && probe_arb_acl_use));
     end
