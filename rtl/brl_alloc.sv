@@ -35,12 +35,6 @@ module brl_alloc
   // A delete that collapses a long path frees more arrays than this at once,
   // and the extra frees simply wait on free ready.
   localparam int QUARANTINE_DEPTH = 8;
-  localparam int QUARANTINE_COUNT_W = $clog2(QUARANTINE_DEPTH + 1);
-
-  // The stamp only has to span the quarantine. A head that waits long enough
-  // for the age to wrap looks younger, which delays its release but never
-  // shortens it.
-  localparam int STAMP_W = $clog2(QUARANTINE_CLOCKS) + 2;
 
   // Bank geometry
   typedef int bank_table_t[ALLOC_BANKS];
@@ -148,15 +142,6 @@ module brl_alloc
     logic [ALLOC_PTR_W-1:0] ptr;
   } reserve_t;
 
-  typedef struct packed {
-    logic [ALLOC_BANK_W-1:0] bank;
-    logic [ALLOC_PTR_W-1:0]  ptr;
-    logic [ALLOC_SIZE_W-1:0] size;
-    logic                    quarantine;
-    logic                    refill;
-    logic [STAMP_W-1:0]      stamp;
-  } quarantine_entry_t;
-
   typedef enum logic [4:0] {
     ST_INIT,
     ST_IDLE,
@@ -178,102 +163,98 @@ module brl_alloc
     ST_LINK_BACK
   } state_e;
 
-  state_e                                     state_q;
-  state_e                                     state_d;
+  state_e                          state_q;
+  state_e                          state_d;
 
   // Operation
-  alloc_req_t                                 req_q;
-  logic                                       req_pending_q;
-  logic                                       fallback_q;
-  logic                                       release_q;
-  logic              [      ALLOC_BANK_W-1:0] rel_bank_q;
-  logic              [       ALLOC_PTR_W-1:0] rel_ptr_q;
-  logic              [      ALLOC_SIZE_W-1:0] rel_size_q;
-  logic              [      ALLOC_BANK_W-1:0] bank;
-  logic              [      ALLOC_SIZE_W-1:0] size;
-  logic                                       req_accept;
-  logic                                       release_start;
+  alloc_req_t                      req_q;
+  logic                            req_pending_q;
+  logic                            fallback_q;
+  logic                            release_q;
+  logic        [ ALLOC_BANK_W-1:0] rel_bank_q;
+  logic        [  ALLOC_PTR_W-1:0] rel_ptr_q;
+  logic        [ ALLOC_SIZE_W-1:0] rel_size_q;
+  logic        [ ALLOC_BANK_W-1:0] bank;
+  logic        [ ALLOC_SIZE_W-1:0] size;
+  logic                            req_accept;
+  logic                            release_start;
 
   // Page under work
-  logic              [            PAGE_W-1:0] page_q;
-  logic              [          OFFSET_W-1:0] pos_q;
-  logic              [     PAGE_GRANULES-1:0] map_q;
-  link_t                                      prev_q;
-  link_t                                      next_q;
-  logic              [            PAGE_W-1:0] head_page_q;
-  logic              [           CLASS_W-1:0] class_old_q;
-  logic              [          OFFSET_W-1:0] new_index_q;
-  logic              [           CLASS_W-1:0] run_longest;
-  logic              [          OFFSET_W-1:0] run_pos;
-  logic              [     PAGE_GRANULES-1:0] span_mask;
-  logic                                       moving;
+  logic        [       PAGE_W-1:0] page_q;
+  logic        [     OFFSET_W-1:0] pos_q;
+  logic        [PAGE_GRANULES-1:0] map_q;
+  link_t                           prev_q;
+  link_t                           next_q;
+  logic        [       PAGE_W-1:0] head_page_q;
+  logic        [      CLASS_W-1:0] class_old_q;
+  logic        [     OFFSET_W-1:0] new_index_q;
+  logic        [      CLASS_W-1:0] run_longest;
+  logic        [     OFFSET_W-1:0] run_pos;
+  logic        [PAGE_GRANULES-1:0] span_mask;
+  logic                            moving;
 
   // Bank state
-  logic              [     PAGE_GRANULES-1:0] class_vec;
-  logic              [           FRESH_W-1:0] fresh;
-  logic                                       fresh_left;
-  logic              [            PAGE_W-1:0] first_page;
-  logic                                       class_set;
-  logic                                       class_clear;
-  logic              [          OFFSET_W-1:0] class_index;
-  logic                                       fresh_take;
-  logic              [     PAGE_GRANULES-1:0] fit;
-  logic                                       fit_found;
-  logic              [          OFFSET_W-1:0] fit_index;
-  logic                                       reserve_try;
+  logic        [PAGE_GRANULES-1:0] class_vec;
+  logic        [      FRESH_W-1:0] fresh;
+  logic                            fresh_left;
+  logic        [       PAGE_W-1:0] first_page;
+  logic                            class_set;
+  logic                            class_clear;
+  logic        [     OFFSET_W-1:0] class_index;
+  logic                            fresh_take;
+  logic        [PAGE_GRANULES-1:0] fit;
+  logic                            fit_found;
+  logic        [     OFFSET_W-1:0] fit_index;
+  logic                            reserve_try;
 
   // Initialization
-  logic              [      ALLOC_BANK_W-1:0] init_bank_q;
-  logic              [          OFFSET_W-1:0] init_index_q;
-  logic                                       init_res;
-  logic                                       init_last;
+  logic        [ ALLOC_BANK_W-1:0] init_bank_q;
+  logic        [     OFFSET_W-1:0] init_index_q;
+  logic                            init_res;
+  logic                            init_last;
 
   // RAM ports
-  logic                                       map_en;
-  logic                                       map_we;
-  logic              [            PAGE_W-1:0] map_addr;
-  page_map_t                                  map_wdata;
-  page_map_t                                  map_rdata;
-  logic                                       next_en;
-  logic                                       next_we;
-  logic              [            PAGE_W-1:0] next_addr;
-  link_t                                      next_wdata;
-  link_t                                      next_rdata;
-  logic                                       prev_en;
-  logic                                       prev_we;
-  logic              [            PAGE_W-1:0] prev_addr;
-  link_t                                      prev_wdata;
-  link_t                                      prev_rdata;
-  logic                                       head_en;
-  logic                                       head_we;
-  logic              [           HEAD_AW-1:0] head_addr;
-  logic              [            PAGE_W-1:0] head_wdata;
-  logic              [            PAGE_W-1:0] head_rdata;
-  logic                                       reserve_en;
-  logic                                       reserve_we;
-  logic              [           HEAD_AW-1:0] reserve_addr;
-  reserve_t                                   reserve_wdata;
-  reserve_t                                   reserve_rdata;
+  logic                            map_en;
+  logic                            map_we;
+  logic        [       PAGE_W-1:0] map_addr;
+  page_map_t                       map_wdata;
+  page_map_t                       map_rdata;
+  logic                            next_en;
+  logic                            next_we;
+  logic        [       PAGE_W-1:0] next_addr;
+  link_t                           next_wdata;
+  link_t                           next_rdata;
+  logic                            prev_en;
+  logic                            prev_we;
+  logic        [       PAGE_W-1:0] prev_addr;
+  link_t                           prev_wdata;
+  link_t                           prev_rdata;
+  logic                            head_en;
+  logic                            head_we;
+  logic        [      HEAD_AW-1:0] head_addr;
+  logic        [       PAGE_W-1:0] head_wdata;
+  logic        [       PAGE_W-1:0] head_rdata;
+  logic                            reserve_en;
+  logic                            reserve_we;
+  logic        [      HEAD_AW-1:0] reserve_addr;
+  reserve_t                        reserve_wdata;
+  reserve_t                        reserve_rdata;
 
   // Response
-  logic                                       respond;
-  alloc_rsp_t                                 respond_rsp;
-  logic                                       rsp_valid_q;
-  alloc_rsp_t                                 rsp_q;
+  logic                            respond;
+  alloc_rsp_t                      respond_rsp;
+  logic                            rsp_valid_q;
+  alloc_rsp_t                      rsp_q;
 
   // Quarantine
-  logic              [           STAMP_W-1:0] now_q;
-  logic                                       free_accept;
-  quarantine_entry_t                          free_entry;
-  quarantine_entry_t                          head_entry;
-  logic                                       fifo_empty;
-  logic                                       fifo_full;
-  // Empty and full say all we need
+  logic                            free_accept;
+  // The quarantine flag of the head is spent inside the quarantine
   /* verilator lint_off UNUSEDSIGNAL */
-  logic              [QUARANTINE_COUNT_W-1:0] fifo_count;
+  alloc_free_t                     head_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic              [           STAMP_W-1:0] head_age;
-  logic                                       head_ripe;
+  logic                            fifo_empty;
+  logic                            fifo_full;
+  logic                            head_ripe;
 
   function automatic logic [HEAD_AW-1:0] class_addr(input logic [ALLOC_BANK_W-1:0] bank_index,
                                                     input logic [OFFSET_W-1:0] index);
@@ -289,48 +270,26 @@ module brl_alloc
     return bits;
   endfunction
 
-  // Quarantine FIFO
+  // Quarantine
   assign free_accept = lpmupd_alloc_free_valid && alloc_lpmupd_free_ready;
 
   // Free ready drops while a response updates a free count, so that every
   // clock changes at most one count.
   assign alloc_lpmupd_free_ready = !fifo_full && state_q != ST_INIT && !rsp_valid_q;
 
-  always_comb begin
-    free_entry.bank       = lpmupd_alloc_free.bank;
-    free_entry.ptr        = lpmupd_alloc_free.ptr;
-    free_entry.size       = lpmupd_alloc_free.size;
-    free_entry.quarantine = lpmupd_alloc_free.quarantine;
-    free_entry.refill     = lpmupd_alloc_free.refill;
-    free_entry.stamp      = now_q;
-  end
-
-  brl_fifo #(
-      .WIDTH($bits(quarantine_entry_t)),
+  brl_alloc_quarantine #(
       .DEPTH(QUARANTINE_DEPTH)
   ) u_quarantine (
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (free_accept),
-      .push_data(free_entry),
+      .push_free(lpmupd_alloc_free),
       .pop      (release_start),
-      .pop_data (head_entry),
+      .head_free(head_entry),
+      .head_ripe(head_ripe),
       .empty    (fifo_empty),
-      .full     (fifo_full),
-      .count    (fifo_count)
+      .full     (fifo_full)
   );
-
-  assign head_age = STAMP_W'(now_q - head_entry.stamp);
-  assign head_ripe = !fifo_empty
-      && (!head_entry.quarantine || head_age >= STAMP_W'(QUARANTINE_CLOCKS));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      now_q <= '0;
-    end else begin
-      now_q <= now_q + 1'b1;
-    end
-  end
 
   // Current bank and size
   always_comb begin

@@ -8,6 +8,7 @@ rtl/brl_pkg.sv
 rtl/brl_ram_1rw.sv
 rtl/brl_fifo.sv
 rtl/brl_alloc_run.sv
+rtl/brl_alloc_quarantine.sv
 rtl/brl_alloc_bank.sv
 rtl/brl_alloc.sv
 dv/sva/brl_alloc_chk.sv

@@ -12,6 +12,7 @@ rtl/brl_lpm_copy.sv
 rtl/brl_lpm_host.sv
 rtl/brl_lpm_upd.sv
 rtl/brl_alloc_run.sv
+rtl/brl_alloc_quarantine.sv
 rtl/brl_alloc_bank.sv
 rtl/brl_alloc.sv
 dv/sva/brl_alloc_chk.sv
