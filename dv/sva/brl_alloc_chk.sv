@@ -351,29 +351,57 @@ module brl_alloc_chk
   end
 
   // Cases worth seeing
-  logic left_free;
-  logic right_free;
+  localparam int COVER_POINTS = 8;
+
+  logic                    left_free;
+  logic                    right_free;
+  logic [COVER_POINTS-1:0] cover_event;
+  int                      cover_hits  [COVER_POINTS];
 
   assign left_free = release_pos != '0 && release_map[release_pos-1'b1];
   assign right_free = int'(release_pos) + int'(release_size) < PAGE_GRANULES
       && release_map[int'(release_pos)+int'(release_size)];
 
+  assign cover_event[0] = waiting;
+  assign cover_event[1] = reserve_taken;
+  assign cover_event[2] = reserve_refilled;
+  assign cover_event[3] = release_mask && left_free && !right_free;
+  assign cover_event[4] = release_mask && !left_free && right_free;
+  assign cover_event[5] = release_mask && left_free && right_free;
+  assign cover_event[6] = page_whole;
+  assign cover_event[7] = alloc_lpmupd_rsp_valid && !alloc_lpmupd_rsp.ok;
+
   cov_alloc_waits_quarantine :
-  cover property (waiting);
+  cover property (cover_event[0]);
   cov_delete_uses_reserve :
-  cover property (reserve_taken);
+  cover property (cover_event[1]);
   cov_reserve_refill :
-  cover property (reserve_refilled);
+  cover property (cover_event[2]);
   cov_merge_left :
-  cover property (release_mask && left_free && !right_free);
+  cover property (cover_event[3]);
   cov_merge_right :
-  cover property (release_mask && !left_free && right_free);
+  cover property (cover_event[4]);
   cov_merge_both :
-  cover property (release_mask && left_free && right_free);
+  cover property (cover_event[5]);
   cov_page_whole_again :
-  cover property (page_whole);
+  cover property (cover_event[6]);
   cov_out_of_memory :
-  cover property (alloc_lpmupd_rsp_valid && !alloc_lpmupd_rsp.ok);
+  cover property (cover_event[7]);
+
+  // Hit counts, in the order above, so that a testbench can insist on them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < COVER_POINTS; i++) begin
+        cover_hits[i] <= 0;
+      end
+    end else begin
+      for (int i = 0; i < COVER_POINTS; i++) begin
+        if (cover_event[i]) begin
+          cover_hits[i] <= cover_hits[i] + 1;
+        end
+      end
+    end
+  end
 
 endmodule
 

@@ -9,6 +9,18 @@ module tb_alloc;
   localparam int RES_SLOTS = RES_WORDS * RES_LANES;
   localparam int MAX_PAGES = RES_SLOTS / PAGE_GRANULES;
 
+  // Cover points of brl_alloc_chk, in the order of its hit counts
+  localparam string COVER_NAMES[8] = '{
+      "cov_alloc_waits_quarantine",
+      "cov_delete_uses_reserve",
+      "cov_reserve_refill",
+      "cov_merge_left",
+      "cov_merge_right",
+      "cov_merge_both",
+      "cov_page_whole_again",
+      "cov_out_of_memory"
+  };
+
   // Granule states of the model
   localparam byte FREE = 0;
   localparam byte LIVE = 1;
@@ -65,6 +77,7 @@ module tb_alloc;
   int                merges_both;
   int                pages_whole;
   int                policy_checks;
+  int                reserve_checks;
 
   initial begin
     clk = 1'b0;
@@ -307,6 +320,9 @@ module tb_alloc;
 
     if (!ok) begin
       out_of_memory++;
+      if (!u_alloc.fifo_empty)
+        fail($sformatf("out of memory for size %0d in bank %0d with arrays in quarantine", size,
+                       bank));
       release_all(cycle);
       if (best_class(bank, size) != 0)
         fail($sformatf(
@@ -485,6 +501,23 @@ module tb_alloc;
     end
   endtask
 
+  // After a delete has run its course, the reserve block it took is back
+  task automatic check_reserve_back(input int bank, input int size);
+    int wait_clocks;
+    wait_clocks = 0;
+    while (alloc_busy && wait_clocks < 10_000) begin
+      @(negedge clk);
+      wait_clocks++;
+    end
+    release_all(cycle);
+    if (!reserve_valid[bank][size]
+        || u_alloc.u_reserve_ram.g_array.mem_q[bank*PAGE_GRANULES+size-1] != {
+      1'b1, ALLOC_PTR_W'(reserve_ptr[bank][size])
+    })
+      fail($sformatf("bank %0d reserve %0d not restored after its delete", bank, size));
+    reserve_checks++;
+  endtask
+
   // Fill one bank to out of memory, shrink every array by deletes, then
   // free them all and expect every page whole again
   task automatic test_fill_and_empty(input int bank);
@@ -515,10 +548,13 @@ module tb_alloc;
     end
 
     for (int round = 0; round < 400; round++) begin
+      int size;
       index = pick_live(bank, 2, max_size(bank));
       if (index < 0) break;
+      size = live[index].size;
       shrink(index);
-      if ($urandom_range(3) == 0) repeat ($urandom_range(60)) @(negedge clk);
+      if (round % 4 == 0) check_reserve_back(bank, size - 1);
+      else if ($urandom_range(3) == 0) repeat ($urandom_range(60)) @(negedge clk);
     end
     check_quiet("shrunk");
     while (pick_live(
@@ -590,9 +626,16 @@ module tb_alloc;
              out_of_memory, reserve_takes, refills);
     $display("merges left %0d right %0d both %0d, pages whole %0d, placement checks %0d",
              merges_left, merges_right, merges_both, pages_whole, policy_checks);
+    $display("reserve checks after a delete %0d", reserve_checks);
     if (out_of_memory == 0 || reserve_takes == 0 || refills == 0 || merges_left == 0
-        || merges_right == 0 || merges_both == 0 || pages_whole == 0)
+        || merges_right == 0 || merges_both == 0 || pages_whole == 0 || reserve_checks == 0)
       fail("a case was never reached");
+
+    // Cover points of the bound checker
+    foreach (COVER_NAMES[i]) begin
+      $display("%s hit %0d times", COVER_NAMES[i], u_alloc.u_brl_alloc_chk.cover_hits[i]);
+      if (u_alloc.u_brl_alloc_chk.cover_hits[i] == 0) fail({COVER_NAMES[i], " never hit"});
+    end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
