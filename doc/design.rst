@@ -220,13 +220,18 @@ to slot 12, and the page moves to list 15. A release sets the array's bits in
 the map, which merges it with any free neighbours, and moves the page up, so a
 page whose arrays have all gone is on list 32 again.
 
+The sequencer and the five RAMs are in ``brl_alloc``. The per-bank flops (list
+bits, fresh-page pointer, largest class and free count) are in
+``brl_alloc_bank``, and the longest-run search is ``brl_alloc_run``, a tree of
+five merge levels with a register after level three and one at its output.
+
 Every operation is a fixed sequence of at most eleven clocks, with at most four
 accesses to any one RAM. The response is valid six clocks after the request is
 accepted (three for a fresh page, four for a reserve block), and the list moves
 finish before the next request is taken. Releases run whenever no request is
 waiting.
 
-A free enters an eight-entry quarantine FIFO with a stamp and reaches its map
+A free enters an eight-entry quarantine FIFO (``brl_alloc_quarantine``) with a stamp and reaches its map
 once ``QUARANTINE_CLOCKS`` have passed since it was accepted, or at once if the
 array was never linked. Free ready is low while the FIFO is full and in the
 clock of each response. An allocation that finds no page waits while the FIFO

@@ -383,22 +383,56 @@ Address    Name               Type   Contents
                                      [27:24] status
 ``0x100``  ``FREE_WORDS[n]``  RO     Free words of node bank n at
                                      ``0x100 + 4n`` (n = 0 to 15), free slots of
-                                     the result bank at ``0x140``
+                                     the result bank at ``0x140``, described
+                                     below
 ``0x180``  ``LARGEST_CLASS``  RO     Longest run of free granules in any one
-           ``[n]``                   page of bank n (0 to 32, 0 when the bank
-                                     has none free), at ``0x180 + 4n`` with the
-                                     same n as ``FREE_WORDS``
+           ``[n]``                   page of bank n that adds can use (0 to
+                                     32), at ``0x180 + 4n`` with the same n as
+                                     ``FREE_WORDS``
 =========  =================  =====  ===========================================
 
 Every bank is cut into pages of 32 granules (node words, or result slots), and
-an array never crosses a page. ``FREE_WORDS`` counts every free granule, while
-``LARGEST_CLASS`` gives the largest array the bank can take right now. The two
-differ when free space is scattered. A bank with ``FREE_WORDS`` at 1,000 and
-``LARGEST_CLASS`` at 1 holds only single free granules, so a route add that
-needs a new array of two or more granules in that bank can answer table full
-although the bank is far from full. Software that sees table full should read
-both registers of the banks on the prefix's path before it concludes that the
-table is at capacity.
+an array never crosses a page. A route add that creates or grows a node needs
+one array per bank it touches (a child array of 1 to 16 words in the node bank
+of its level, a result array of 1 to 30 slots in the result bank), and each
+must fit inside one page.
+
+``FREE_WORDS`` counts the granules of a bank that are in no array of the
+table. That includes the bank's delete reserve (120 words in every node bank
+and 435 slots in the result bank, held from reset for deletes only) and arrays
+freed by recent commands that are still waiting out the lookup latency. It
+falls when a command takes an array and rises when a command frees one.
+
+``LARGEST_CLASS`` is the longest run of free granules in any one page of the
+bank that an add could use now. It leaves out the delete reserve and arrays
+still waiting out the lookup latency, and reads 32 while any page of the bank
+is wholly free. An add that needs an array of n granules in a bank finds room
+there exactly when that bank's ``LARGEST_CLASS`` is at least n, once
+``STATUS`` bit 1 reads 0.
+
+Freed neighbours in a page merge, so a bank that is emptied returns to
+``LARGEST_CLASS`` 32. Free space can still be scattered, though. After every
+other array of a page has been freed, for example, the page holds many free
+granules and no run longer than the arrays that left. To tell a fragmented
+bank from a full one, software compares the two registers:
+
+==================  =====================  =====================================
+Result bank         Result bank            Reading
+``FREE_WORDS``      ``LARGEST_CLASS``
+==================  =====================  =====================================
+435                 0                      Full. Only the delete reserve is left.
+9,000               32                     Room for an array of any size.
+3,000               2                      Fragmented. An add that grows a result
+                                           array past two slots can answer table
+                                           full.
+==================  =====================  =====================================
+
+When a route add answers table full, software should read both registers for
+the result bank and for the node banks of the levels the prefix passes
+through. A ``LARGEST_CLASS`` below the size the add needed in any of them
+explains the answer. Deleting routes of the same nodes, or of nodes that share
+their pages, frees runs again. Deletes never answer table full, because they
+draw on the reserve.
 
 A C header with these addresses and fields is in ``include/brl_regs.h``.
 
