@@ -74,7 +74,11 @@ them. The cell count and slack come from the synthesis reports.
 
 Cells per unit from `make synth BUILD=small`: brl_acl_upd 170,259,
 brl_acl_probe 78,735, brl_lpm_upd 77,918, brl_alloc 54,013, brl_lpm_pipe
-45,998, brl_cmd 19,068, brl_key 16,511, top-level glue 3,554.
+45,998, brl_cmd 19,068, brl_key 16,511, top-level glue 3,554. That run
+predates the page-list allocator. Synthesized alone
+(`make synth BUILD=small UNIT=brl_alloc`), brl_alloc now takes 10,070 cells
+and 9 SRAM macros against its budget of 12K, with +521 ps of setup slack
+before placement.
 
 `make mutants` runs 18 of the 30 deliberate test bugs in `dv/mutants/table.csv`
 (the shares of brl_key, brl_slot_arb, the route pipe, the ACL probe, the ACL
