@@ -97,10 +97,13 @@ engine and brl_cmd): 16 killed, one proved equivalent, one does not build. See
   table takes about 3 hours. The capacity tests `cap_host`, `cap_acl` and
   `cap_v6_48` have only run at reduced sizes (6,000 host routes on the large
   build, every rule and host route of the small build).
-- Free blocks are never merged. A route that flaps keeps its arrays whole
-  (`route_flap`, 20,000 add and delete pairs, no table full), but adding /24s
-  to 1,024 nodes in rotation fills the small build's result bank at 7,625
-  routes of 16,384 (`rotated_fill` fails, `make perf`).
+- Freed arrays now merge in their pages. `rotated_fill` (16,384 /24s added
+  to 1,024 nodes in rotation, small build) passes with no table full, and every
+  bank still had a wholly free page at the end. It took 850 s of wall-clock time
+  on a shared machine (284 s of processor time), so it stays in `make perf`.
+  `route_churn` and `route_flap` have not been run on the page-list allocator,
+  so the occupancy reached before the first table full is not measured yet.
+  Pages can still fragment, which `LARGEST_CLASS` shows.
 - ACL cleanup after a commit that follows more than 16 written buckets per
   way sweeps every bucket of the touched tuples. In `perf_acl_load` (small
   build, 200 single stage adds, then a commit) it took about 1,400 polls of
