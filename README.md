@@ -54,7 +54,7 @@ CI runs `.ci/run`, which calls `make lint`, `make test BUILD=small SEED=11`,
 `make test BUILD=large SEED=11`, `make elab` and `make mutants`. Every test
 prints `TEST PASSED` or `TEST FAILED`, and `make test` closes with a count line.
 A test listed in `dv/tests/known_issues.txt` may fail without failing the run.
-No test is listed there now.
+`route_churn` is listed there now.
 
 ## Measured results
 
@@ -101,9 +101,14 @@ engine and brl_cmd): 16 killed, one proved equivalent, one does not build. See
   to 1,024 nodes in rotation, small build) passes with no table full, and every
   bank still had a wholly free page at the end. It took 850 s of wall-clock time
   on a shared machine (284 s of processor time), so it stays in `make perf`.
-  `route_churn` and `route_flap` have not been run on the page-list allocator,
-  so the occupancy reached before the first table full is not measured yet.
   Pages can still fragment, which `LARGEST_CLASS` shows.
+- `route_churn` (small build) fails in its fill phase. The first table full
+  comes with about 5,300 of 32,768 result slots in use, because its mix of
+  /21 to /24 prefixes in random /20s fills node bank L5 (4,096 words) with
+  level-5 nodes while every other bank still has whole pages. The reference
+  model's full check accepts some of these answers and rejects others (adds
+  into nodes that already exist), and which side is right is still open.
+  `route_flap` has not been run on the page-list allocator.
 - ACL cleanup after a commit that follows more than 16 written buckets per
   way sweeps every bucket of the touched tuples. In `perf_acl_load` (small
   build, 200 single stage adds, then a commit) it took about 1,400 polls of
