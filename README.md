@@ -54,7 +54,7 @@ CI runs `.ci/run`, which calls `make lint`, `make test BUILD=small SEED=11`,
 `make test BUILD=large SEED=11`, `make elab` and `make mutants`. Every test
 prints `TEST PASSED` or `TEST FAILED`, and `make test` closes with a count line.
 A test listed in `dv/tests/known_issues.txt` may fail without failing the run.
-No test is listed there now.
+`route_churn` is listed there now.
 
 ## Measured results
 
@@ -74,7 +74,11 @@ them. The cell count and slack come from the synthesis reports.
 
 Cells per unit from `make synth BUILD=small`: brl_acl_upd 170,259,
 brl_acl_probe 78,735, brl_lpm_upd 77,918, brl_alloc 54,013, brl_lpm_pipe
-45,998, brl_cmd 19,068, brl_key 16,511, top-level glue 3,554.
+45,998, brl_cmd 19,068, brl_key 16,511, top-level glue 3,554. That run
+predates the page-list allocator. Synthesized alone
+(`make synth BUILD=small UNIT=brl_alloc`), brl_alloc now takes 10,070 cells
+and 9 SRAM macros against its budget of 12K, with +521 ps of setup slack
+before placement.
 
 `make mutants` runs 18 of the 30 deliberate test bugs in `dv/mutants/table.csv`
 (the shares of brl_key, brl_slot_arb, the route pipe, the ACL probe, the ACL
@@ -93,10 +97,18 @@ engine and brl_cmd): 16 killed, one proved equivalent, one does not build. See
   table takes about 3 hours. The capacity tests `cap_host`, `cap_acl` and
   `cap_v6_48` have only run at reduced sizes (6,000 host routes on the large
   build, every rule and host route of the small build).
-- Free blocks are never merged. A route that flaps keeps its arrays whole
-  (`route_flap`, 20,000 add and delete pairs, no table full), but adding /24s
-  to 1,024 nodes in rotation fills the small build's result bank at 7,625
-  routes of 16,384 (`rotated_fill` fails, `make perf`).
+- Freed arrays now merge in their pages. `rotated_fill` (16,384 /24s added
+  to 1,024 nodes in rotation, small build) passes with no table full, and every
+  bank still had a wholly free page at the end. It took 850 s of wall-clock time
+  on a shared machine (284 s of processor time), so it stays in `make perf`.
+  Pages can still fragment, which `LARGEST_CLASS` shows.
+- `route_churn` (small build) fails in its fill phase. The first table full
+  comes with about 5,300 of 32,768 result slots in use, because its mix of
+  /21 to /24 prefixes in random /20s fills node bank L5 (4,096 words) with
+  level-5 nodes while every other bank still has whole pages. The reference
+  model's full check accepts some of these answers and rejects others (adds
+  into nodes that already exist), and which side is right is still open.
+  `route_flap` has not been run on the page-list allocator.
 - ACL cleanup after a commit that follows more than 16 written buckets per
   way sweeps every bucket of the touched tuples. In `perf_acl_load` (small
   build, 200 single stage adds, then a commit) it took about 1,400 polls of
