@@ -98,7 +98,7 @@ formal:
 	exit $$fail
 
 # Deliberate one-line test bugs, each run on a copy of rtl/ against its unit test
-MUTANT_UNITS ?= keyarb pipe probe acl_upd cmd
+MUTANT_UNITS ?= keyarb pipe probe acl_upd lpm_upd alloc cmd
 
 mutants:
 	@python3 dv/scripts/mutants.py run --units $(MUTANT_UNITS)

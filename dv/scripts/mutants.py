@@ -4,6 +4,8 @@
 import argparse
 import concurrent.futures
 import csv
+import difflib
+import functools
 import hashlib
 import os
 import random
@@ -17,25 +19,31 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/table.csv"
 WORK = ROOT / "build/mutants"
+DROPPED = ROOT / "dv/mutants/dropped.csv"
+REPORT = WORK / "report.csv"
 FIELDS = ["id", "file", "line", "kind", "old", "new", "test", "waiver"]
 TOTAL = 30
 MIN_PER_UNIT = 3
 MAX_WAIVED = 2
+JOBS = 4
 
-# Mutated files by unit, and the unit tests that run against them
+# Mutated files by unit, each unit named after the unit test that exercises them
 UNITS = {
-    "keyarb": ["rtl/brl_key.sv", "rtl/brl_slot_arb.sv"],
-    "pipe": ["rtl/brl_lpm_pipe.sv", "rtl/brl_lpm_level.sv"],
+    "keyarb": ["rtl/brl_key.sv", "rtl/brl_key_fifo.sv", "rtl/brl_slot_arb.sv"],
+    "pipe": ["rtl/brl_lpm_pipe.sv", "rtl/brl_lpm_level.sv", "rtl/brl_ram_lanes.sv"],
     "probe": ["rtl/brl_acl_probe.sv"],
-    "acl_upd": ["rtl/brl_acl_upd.sv", "rtl/brl_acl_clean.sv"],
+    "acl_upd": ["rtl/brl_acl_upd.sv", "rtl/brl_acl_clean.sv", "rtl/brl_acl_stash.sv"],
     "lpm_upd": ["rtl/brl_lpm_upd.sv", "rtl/brl_lpm_plan.sv", "rtl/brl_lpm_copy.sv",
-                "rtl/brl_lpm_host.sv", "rtl/brl_alloc.sv", "rtl/brl_alloc_bank.sv"],
-    "cmd": ["rtl/brl_cmd.sv", "rtl/brl_cmd_regs.sv"],
+                "rtl/brl_lpm_host.sv"],
+    "alloc": ["rtl/brl_alloc.sv", "rtl/brl_alloc_bank.sv", "rtl/brl_alloc_run.sv"],
+    "cmd": ["rtl/brl_cmd.sv", "rtl/brl_fifo.sv"],
 }
 
-VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-O2",
-             "-CFLAGS", "-O1", "-j", "4"]
+VERILATOR = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal", "-O2"]
+MAKE_JOBS = 2
+OPT = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 PLUSARGS = ["+SEED=11", "+verilator+seed+11", "+verilator+rand+reset+2"]
+PLUSARGS_BY_UNIT = {}
 
 TOKEN = re.compile(r"""\d*'[sS]?[bBoOdDhH][0-9a-fA-F_xXzZ?]+|'[01xz]|\d+|[A-Za-z_$][\w$]*
     |<<<|>>>|===|!==|==|!=|<=|>=|&&|\|\||<<|>>|->|\+:|-:|~&|~\||~\^|\^~|::|\+\+|--|\S""",
@@ -47,14 +55,6 @@ LHS = re.compile(r"\s*(?:assign\s+)?((?:[\w.:+\- ]|\[[^\]]*\])+?\s*<?=)[^=]")
 CONTROL_LHS = re.compile(r"(_q\b|state|valid|ready|grant|count|cnt|ptr|pointer)")
 SWAP = {"==": "!=", "!=": "==", "&&": "||", "||": "&&", "&": "|", "|": "&", "+": "-",
         "-": "+", "<": "<=", "<=": "<", ">": ">=", ">=": ">", "1'b0": "1'b1", "1'b1": "1'b0"}
-
-
-def unit_of(path):
-    return next(unit for unit, files in UNITS.items() if path in files)
-
-
-def tests_of(path):
-    return ["alloc", "lpm_upd"] if "brl_alloc" in path else [unit_of(path)]
 
 
 def code_of(text):
@@ -161,18 +161,212 @@ def shuffled(items, seed):
     return result.stdout.splitlines()
 
 
+NOTE = ("# Deliberate test bugs. Each row is a one-line fault that is only ever applied to a "
+        "copy of rtl/ under build/mutants/, to check that its unit test fails.")
+
+
 def read_table():
     if not TABLE.exists():
         return []
     with TABLE.open(newline="") as handle:
-        return list(csv.DictReader(handle))
+        return list(csv.DictReader(line for line in handle if not line.startswith("#")))
+
+
+def write_table(path, rows, note=NOTE):
+    path.parent.mkdir(parents=True, exist_ok=True)
+    with path.open("w", newline="") as handle:
+        handle.write(note + "\n")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, lineterminator="\n",
+                                extrasaction="ignore")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def dropped_ids():
+    if not DROPPED.exists():
+        return set()
+    with DROPPED.open(newline="") as handle:
+        return {row["id"] for row in csv.DictReader(line for line in handle
+                                                    if not line.startswith("#"))}
+
+
+def unit_of(path):
+    return next((unit for unit, files in UNITS.items() if path in files), None)
+
+
+def tests_of(path):
+    return [unit_of(path)]
+
+
+def norm(text):
+    return " ".join(code_of(text).split())
+
+
+def git_lines(path, commit):
+    result = subprocess.run(["git", "show", f"{commit}:{path}"], cwd=ROOT, capture_output=True,
+                            text=True)
+    return result.stdout.splitlines() if result.returncode == 0 else None
+
+
+@functools.lru_cache(maxsize=None)
+def history(path):
+    """Committed versions of one file, newest first, as lists of normalized lines."""
+    result = subprocess.run(["git", "log", "--format=%H", "--", path], cwd=ROOT,
+                            capture_output=True, text=True)
+    if result.returncode:
+        return []
+    versions = []
+    for commit in result.stdout.split():
+        lines = git_lines(path, commit)
+        if lines is not None:
+            versions.append(tuple(norm(line) for line in lines))
+    return versions
+
+
+def locate(path, text_lines, row):
+    """Index of the row's line in text_lines, or None when the line is gone.
+
+    We find the newest committed version of the file that has the old text on the row's own
+    line and follow that line through a whitespace-blind diff to today's text, so that lines
+    that moved or were reformatted keep their row. Without such a version the old text must
+    be on its own line or on exactly one line of the file.
+    """
+    old = norm(row["old"])
+    index = int(row["line"]) - 1
+    current = [norm(line) for line in text_lines]
+    for version in history(path):
+        if index >= len(version) or version[index] != old:
+            continue
+        if version == tuple(current):
+            return index
+        matcher = difflib.SequenceMatcher(None, version, current, autojunk=False)
+        for tag, old_start, old_end, new_start, new_end in matcher.get_opcodes():
+            if not old_start <= index < old_end:
+                continue
+            if tag == "equal":
+                return new_start + index - old_start
+            # A changed block keeps the row only if it still holds the old text once
+            found = [i for i in range(new_start, new_end) if current[i] == old]
+            return found[0] if len(found) == 1 else None
+        return None
+    if index < len(current) and current[index] == old:
+        return index
+    found = [i for i, text in enumerate(current) if text == old]
+    return found[0] if len(found) == 1 else None
+
+
+def apply(folder, row):
+    """Write the row's fault into the copy of rtl/ in folder; return its line number or None."""
+    path = folder / row["file"]
+    if path.is_symlink():
+        source = path.resolve()
+        path.unlink()
+        shutil.copyfile(source, path)
+    text_lines = path.read_text().splitlines(keepends=True) if path.exists() else []
+    index = locate(row["file"], text_lines, row)
+    if index is None:
+        return None
+    line = text_lines[index]
+    code = code_of(line)
+    indent = line[:len(line) - len(line.lstrip())]
+    text_lines[index] = indent + row["new"] + line[len(code):]
+    path.write_text("".join(text_lines))
+    return index + 1
+
+
+def link_tree(folder, source):
+    """A folder whose rtl/ holds links to the source files, so one of them can be replaced."""
+    if folder.exists():
+        shutil.rmtree(folder)
+    (folder / "rtl").mkdir(parents=True)
+    for item in (source / "rtl").iterdir():
+        (folder / "rtl" / item.name).symlink_to(item.resolve())
+    for name in ("dv", "include"):
+        (folder / name).symlink_to((source / name).resolve())
+
+
+def lint(folder, unit):
+    """True when Verilator accepts the unit test's sources in folder."""
+    result = subprocess.run(["verilator", "--lint-only", "--timing", "-Wno-fatal",
+                             "--top-module", f"tb_{unit}", "-f", f"dv/unit/{unit}/{unit}.f"],
+                            cwd=folder, capture_output=True, text=True)
+    return result.returncode == 0
+
+
+def check_row(row, source, name):
+    """Verdict on a row before any run: "ok", "line gone" or "not built", and its line."""
+    unit = unit_of(row["file"])
+    folder = WORK / "check" / name
+    link_tree(folder, source)
+    line = apply(folder, row)
+    if line is None:
+        verdict = "line gone"
+    else:
+        verdict = "ok" if unit and lint(folder, unit) else "not built"
+    shutil.rmtree(folder, ignore_errors=True)
+    return verdict, line
+
+
+def logic_lines(path):
+    return sum(1 for line in (ROOT / path).read_text().splitlines() if code_of(line).strip())
+
+
+def fill_plan(rows, pool, sizes):
+    """Rows to draw per unit and kind so that the table is back at TOTAL rows.
+
+    Each unit aims at its share of TOTAL on today's code, less the rows it keeps, and the kinds
+    aim at half the table in control logic.
+    """
+    missing = TOTAL - len(rows)
+    target = quotas(sizes)
+    kept = {unit: 0 for unit in target}
+    kept_control = {unit: 0 for unit in target}
+    for row in rows:
+        unit = unit_of(row["file"])
+        if unit in kept:
+            kept[unit] += 1
+            kept_control[unit] += row["kind"] == "control"
+    room = {unit: len(pool.get(unit, {}).get("control", []))
+            + len(pool.get(unit, {}).get("datapath", [])) for unit in target}
+
+    # Rows per unit, first up to MIN_PER_UNIT, then the units furthest below their share
+    share = {unit: 0 for unit in target}
+    for _ in range(missing):
+        open_units = [unit for unit in target if share[unit] < room[unit]]
+        if not open_units:
+            break
+        unit = min(open_units, key=lambda unit: (kept[unit] + share[unit] >= MIN_PER_UNIT,
+                                                 kept[unit] + share[unit] - target[unit],
+                                                 -sizes[unit], unit))
+        share[unit] += 1
+
+    # Control rows, the units with the fewest control rows for their size first
+    control_missing = max(0, TOTAL // 2 - sum(kept_control.values()))
+    control = {unit: 0 for unit in target}
+    for _ in range(control_missing):
+        open_units = [unit for unit in target if control[unit] < share[unit]
+                      and control[unit] < len(pool.get(unit, {}).get("control", []))]
+        if not open_units:
+            break
+        unit = min(open_units, key=lambda unit: ((kept_control[unit] + control[unit])
+                                                 / (kept[unit] + share[unit]), unit))
+        control[unit] += 1
+    return {unit: {"control": control[unit], "datapath": share[unit] - control[unit]}
+            for unit in target if share[unit]}
 
 
 def draw(args):
     rows = read_table()
-    taken = {(row["file"], int(row["line"])) for row in rows}
     seed = f"{args.seed}:{len(rows)}"
     units = [unit for unit in UNITS if not args.units or unit in args.units]
+
+    # Lines that already carry a row, where they are today
+    taken = set()
+    for row in rows:
+        path = ROOT / row["file"]
+        if path.exists():
+            index = locate(row["file"], path.read_text().splitlines(), row)
+            taken.add((row["file"], int(row["line"]) if index is None else index + 1))
 
     # Candidate lines per unit and kind
     pool = {}
@@ -183,108 +377,165 @@ def draw(args):
             for number, kind, code in candidates(path):
                 if (path, number) not in taken:
                     pool.setdefault(unit, {}).setdefault(kind, []).append(f"{path}:{number}")
-    sizes = {unit: sum(len(code_of(line).strip()) > 0 for path in UNITS[unit]
-                       if (ROOT / path).exists()
-                       for line in (ROOT / path).read_text().splitlines())
-             for unit in pool}
+    sizes = {unit: sum(logic_lines(path) for path in UNITS[unit] if (ROOT / path).exists())
+             for unit in units}
     if args.fill:
-        # Refill to TOTAL rows: each unit's share on today's code, less the rows it keeps
-        kept = {}
-        for row in rows:
-            kept[unit_of(row["file"])] = kept.get(unit_of(row["file"]), 0) + 1
-        target = quotas(sizes)
-        share = {unit: max(0, target[unit] - kept.get(unit, 0)) for unit in pool}
-        missing = TOTAL - len(rows)
-        for unit in sorted(share, key=lambda unit: -share[unit]):
-            while sum(share.values()) > missing and share[unit] > 0:
-                share[unit] -= 1
-        for unit in sorted(pool, key=lambda unit: kept.get(unit, 0) - target[unit]):
-            if sum(share.values()) < missing:
-                share[unit] += 1
-    elif args.count == TOTAL:
-        share = quotas(sizes)
+        plan = fill_plan(rows, pool, sizes)
     else:
-        share = {u: args.count for u in pool}
+        share = quotas(sizes) if args.count == TOTAL else {unit: args.count for unit in units}
+        plan = {}
+        odd = 0
+        for unit in units:
+            control = share[unit] // 2 + (share[unit] % 2) * odd
+            odd ^= share[unit] % 2
+            plan[unit] = {"control": control, "datapath": share[unit] - control}
 
-    # Half the rows in control logic, alternating the odd one between units
-    picked = []
-    odd = 0
-    for unit in pool:
-        control = share[unit] // 2
-        if share[unit] % 2:
-            control += odd
-            odd ^= 1
-        for kind, count in (("control", control), ("datapath", share[unit] - control)):
-            lines = shuffled(pool[unit].get(kind, []), f"{seed}:{unit}:{kind}")
-            picked += [(kind, line) for line in lines[:count]]
-
-    # Fault per line, chosen from its operator sites
-    next_id = max((int(row["id"]) for row in rows), default=0) + 1
-    new_rows = []
-    for kind, entry in picked:
-        path, number = entry.rsplit(":", 1)
-        text = (ROOT / path).read_text().splitlines()[int(number) - 1]
-        code = code_of(text).strip()
-        start, end, replacement = random.Random(f"{seed}:{entry}").choice(sites(code))
-        new_rows.append({"id": next_id, "file": path, "line": number, "kind": kind, "old": code,
-                         "new": code[:start] + replacement + code[end:],
-                         "test": " ".join(tests_of(path)), "waiver": ""})
+    # Shuffled lines, each with its fault; a fault that Verilator rejects passes its turn on
+    next_id = max((int(number) for number in {row["id"] for row in rows} | dropped_ids()),
+                  default=0) + 1
+    snapshot = WORK / "draw"
+    link_tree(snapshot, ROOT)
+    orders = {(unit, kind): shuffled(pool.get(unit, {}).get(kind, []), f"{seed}:{unit}:{kind}")
+              for unit, kinds in plan.items() for kind in kinds}
+    wanted = {(unit, kind): count for unit, kinds in plan.items() for kind, count in kinds.items()}
+    chosen = {key: [] for key in wanted}
+    while any(wanted[key] > len(chosen[key]) and orders[key] for key in wanted):
+        batch = []
+        for key in wanted:
+            take = wanted[key] - len(chosen[key])
+            batch += [(key, entry) for entry in orders[key][:take]]
+            orders[key] = orders[key][take:] if take > 0 else orders[key]
+        drawn = []
+        for (unit, kind), entry in batch:
+            path, number = entry.rsplit(":", 1)
+            text = (ROOT / path).read_text().splitlines()[int(number) - 1]
+            code = code_of(text).strip()
+            start, end, replacement = random.Random(f"{seed}:{entry}").choice(sites(code))
+            drawn.append({"file": path, "line": number, "kind": kind, "old": code,
+                          "new": code[:start] + replacement + code[end:],
+                          "test": " ".join(tests_of(path)), "waiver": ""})
+        with concurrent.futures.ThreadPoolExecutor(JOBS) as workers:
+            verdicts = list(workers.map(
+                lambda pair: check_row(pair[1], snapshot, f"draw{pair[0]}"), enumerate(drawn)))
+        for (key, _), row, (verdict, _) in zip(batch, drawn, verdicts):
+            if verdict == "ok":
+                chosen[key].append(row)
+            else:
+                print(f"skip {verdict:<9} {row['file']}:{row['line']}  {row['new']}")
+    new_rows = [row for key in wanted for row in chosen[key]]
+    for row in new_rows:
+        row["id"] = str(next_id)
         next_id += 1
-
-    TABLE.parent.mkdir(parents=True, exist_ok=True)
-    fresh = not TABLE.exists()
-    with TABLE.open("a", newline="") as handle:
-        writer = csv.DictWriter(handle, fieldnames=FIELDS, lineterminator="\n")
-        if fresh:
-            writer.writeheader()
-        writer.writerows(new_rows)
+    write_table(TABLE, rows + new_rows)
     for row in new_rows:
         print(f"{row['id']:>3} {row['kind']:<8} {row['file']}:{row['line']}  {row['new']}")
+    if len(rows) + len(new_rows) < TOTAL and args.fill:
+        print(f"draw: only {len(rows) + len(new_rows)} rows, too few candidate lines")
+        return 1
     return 0
 
 
 def prune(args):
-    """Drop the rows that the last run found not built or with their line gone."""
-    report = (WORK / "report.txt").read_text().splitlines()
-    gone = {line.split()[0][1:] for line in report
-            if line.startswith("m") and line.split()[1] in ("line", "not")
-            and not line.split()[1:3] == ["not", "run"]}
+    """Drop the rows whose line is gone or whose fault Verilator rejects on today's sources."""
     rows = read_table()
-    keep = [row for row in rows if row["id"] not in gone]
-    with TABLE.open("w", newline="") as handle:
-        writer = csv.DictWriter(handle, fieldnames=FIELDS, lineterminator="\n")
-        writer.writeheader()
-        writer.writerows(keep)
-    for row in rows:
-        if row["id"] in gone:
-            print(f"dropped m{row['id']} {row['file']}:{row['line']}")
+    snapshot = WORK / "prune"
+    link_tree(snapshot, ROOT)
+    with concurrent.futures.ThreadPoolExecutor(JOBS) as workers:
+        verdicts = list(workers.map(lambda row: check_row(row, snapshot, f"prune{row['id']}"),
+                                    rows))
+
+    # A C++ compile error shows only in a run, so the last run's "not built" also counts
+    # when it was made on the same sources
+    last = {}
+    if REPORT.exists() and (WORK / "report.digest").exists() \
+            and (WORK / "report.digest").read_text().strip() == digest(ROOT):
+        with REPORT.open(newline="") as handle:
+            last = {row["id"]: row["verdict"] for row in csv.DictReader(handle)}
+    keep, gone = [], []
+    for row, (verdict, line) in zip(rows, verdicts):
+        if verdict == "ok" and last.get(row["id"]) == "not built":
+            verdict = "not built"
+        if verdict == "ok":
+            keep.append(row)
+        else:
+            gone.append({**row, "waiver": verdict})
+            print(f"dropped m{row['id']} {verdict:<9} {row['file']}:{row['line']}  {row['old']}")
+    if gone:
+        earlier = []
+        if DROPPED.exists():
+            with DROPPED.open(newline="") as handle:
+                earlier = list(csv.DictReader(line for line in handle
+                                              if not line.startswith("#")))
+        write_table(DROPPED, earlier + gone, "# Rows that left the table, with the reason in "
+                    "the last column")
+        write_table(TABLE, keep)
+    print(f"prune: {len(keep)} rows kept, {len(gone)} dropped")
     return 0
 
 
-def prepare(folder, snapshot):
-    if folder.exists():
-        shutil.rmtree(folder)
-    folder.mkdir(parents=True)
-    shutil.copytree(snapshot / "rtl", folder / "rtl")
-    for name in ("dv", "include"):
-        (folder / name).symlink_to(snapshot / name)
+def digest(source):
+    """Hash of the RTL and unit test sources that a run sees."""
+    total = hashlib.sha256()
+    for folder in ("rtl", "dv/unit", "dv/sva", "include"):
+        for path in sorted((source / folder).rglob("*")):
+            if path.is_file():
+                total.update(str(path.relative_to(source)).encode() + path.read_bytes())
+    return total.hexdigest()
 
 
-def simulate(folder, unit, timeout):
+def sources_of(obj):
+    """Content hash and time stamp of every file that Verilator writes into obj."""
+    found = {}
+    for path in obj.iterdir():
+        if path.is_file() and path.suffix in (".cpp", ".h", ".mk"):
+            found[path.name] = (hashlib.sha256(path.read_bytes()).digest(), path.stat().st_mtime_ns)
+    return found
+
+
+def build(folder, unit, base=None):
+    """Verilate and compile one unit test in folder; True when it built.
+
+    With base, the objects of the unmutated build are copied in first, and every generated
+    file that came out the same gets its old time stamp back, so that make recompiles only the
+    files that the fault changed.
+    """
+    obj = folder / f"obj_{unit}"
+    if obj.exists():
+        shutil.rmtree(obj)
+    before = {}
+    if base is not None:
+        shutil.copytree(base, obj, symlinks=True)
+        before = sources_of(obj)
+    logs = []
+    verilate = subprocess.run(VERILATOR + ["--top-module", f"tb_{unit}", "--Mdir", obj.name,
+                                           "-o", f"Vtb_{unit}", "-f", f"dv/unit/{unit}/{unit}.f"],
+                              cwd=folder, capture_output=True, text=True)
+    logs.append(verilate.stdout + verilate.stderr)
+    ok = verilate.returncode == 0
+    if ok:
+        for name, (content, stamp) in sources_of(obj).items():
+            if name in before and before[name][0] == content:
+                os.utime(obj / name, ns=(before[name][1], before[name][1]))
+        compile_run = subprocess.run(["make", "-C", str(obj), "-f", f"Vtb_{unit}.mk",
+                                      "-j", str(MAKE_JOBS), f"Vtb_{unit}"] + OPT,
+                                     capture_output=True, text=True)
+        logs.append(compile_run.stdout + compile_run.stderr)
+        ok = compile_run.returncode == 0
+    (folder / f"{unit}.build.log").write_text("".join(logs))
+    return ok
+
+
+def simulate(folder, unit, timeout, base=None, keep=False):
     """Build and run one unit test in a prepared folder and return (verdict, seconds)."""
     obj = folder / f"obj_{unit}"
     log = folder / f"{unit}.log"
-    build = subprocess.run(VERILATOR + ["--top-module", f"tb_{unit}", "--Mdir", str(obj),
-                                        "-o", f"Vtb_{unit}", "-f", f"dv/unit/{unit}/{unit}.f"],
-                           cwd=folder, capture_output=True, text=True)
-    (folder / f"{unit}.build.log").write_text(build.stdout + build.stderr)
-    if build.returncode:
+    if not build(folder, unit, base):
         shutil.rmtree(obj, ignore_errors=True)
         return "not built", 0.0
     began = time.monotonic()
     try:
-        run = subprocess.run([str(obj / f"Vtb_{unit}")] + PLUSARGS, cwd=folder,
-                             capture_output=True, text=True, timeout=timeout)
+        run = subprocess.run([str(obj / f"Vtb_{unit}")] + PLUSARGS + PLUSARGS_BY_UNIT.get(unit, []),
+                             cwd=folder, capture_output=True, text=True, timeout=timeout)
         output = run.stdout + run.stderr
     except subprocess.TimeoutExpired as expired:
         partial = expired.stdout or b""
@@ -295,7 +546,8 @@ def simulate(folder, unit, timeout):
         return "timed out", timeout
     seconds = time.monotonic() - began
     log.write_text(output)
-    shutil.rmtree(obj, ignore_errors=True)
+    if not keep:
+        shutil.rmtree(obj, ignore_errors=True)
     # Verilator appends its own report lines, each starting with "- "
     lines = [line.strip() for line in output.splitlines() if line.strip()
              and not line.startswith("- ")]
@@ -306,43 +558,28 @@ def simulate(folder, unit, timeout):
     return "no verdict", seconds
 
 
-def locate(text_lines, row):
-    """Line index holding the row's old text: its own line, or its only copy if the file moved."""
-    index = int(row["line"]) - 1
-    if index < len(text_lines) and code_of(text_lines[index]).strip() == row["old"]:
-        return index
-    matches = [i for i, text in enumerate(text_lines) if code_of(text).strip() == row["old"]]
-    return matches[0] if len(matches) == 1 else None
-
-
 def run_mutant(row, snapshot, limits):
     folder = WORK / f"m{row['id']}"
-    prepare(folder, snapshot)
-    path = folder / row["file"]
-    text_lines = path.read_text().splitlines(keepends=True) if path.exists() else []
-    index = locate(text_lines, row)
-    if index is None:
-        return "line gone", "", row["line"]
-    line = text_lines[index]
-    code = code_of(line)
-    indent = line[:len(line) - len(line.lstrip())]
-    text_lines[index] = indent + row["new"] + line[len(code):]
-    path.write_text("".join(text_lines))
+    link_tree(folder, snapshot)
+    line = apply(folder, row)
+    if line is None:
+        return "line gone", row["test"], row["line"], 0.0
+    began = time.monotonic()
     for unit in row["test"].split():
-        verdict, _ = simulate(folder, unit, limits[unit])
+        verdict, _ = simulate(folder, unit, limits[unit], WORK / "base" / unit / f"obj_{unit}")
         if verdict != "survived":
             break
-    return verdict, unit, index + 1
+    return verdict, unit, line, time.monotonic() - began
 
 
 def run(args):
+    began = time.monotonic()
     table = [row for row in read_table() if not args.ids or int(row["id"]) in args.ids]
-    wanted = set(UNITS) | {"alloc"} if args.units is None else set(args.units)
+    wanted = set(UNITS) if args.units is None else set(args.units)
     rows = [row for row in table if set(row["test"].split()) <= wanted]
     units = sorted({unit for row in rows for unit in row["test"].split()})
     if args.base_only:
         units = sorted(wanted)
-    jobs = min(4, os.cpu_count() or 1)
 
     # One snapshot of the sources, so that edits made during the run do not mix in
     snapshot = WORK / "snapshot"
@@ -354,14 +591,14 @@ def run(args):
     # Unmutated unit tests
     limits = {}
     failing = []
-    with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
+    with concurrent.futures.ThreadPoolExecutor(JOBS) as workers:
         def base(unit):
             folder = WORK / "base" / unit
-            prepare(folder, snapshot)
-            return simulate(folder, unit, 900)
-        for unit, (verdict, seconds) in zip(units, pool.map(base, units)):
+            link_tree(folder, snapshot)
+            return simulate(folder, unit, 900, keep=True)
+        for unit, (verdict, seconds) in zip(units, workers.map(base, units)):
             print(f"base {unit:<8} {'passes' if verdict == 'survived' else verdict}"
-                  f" ({seconds:.0f} s)")
+                  f" ({seconds:.0f} s)", flush=True)
             limits[unit] = max(120, 5 * seconds + 60)
             if verdict != "survived":
                 failing.append(unit)
@@ -369,8 +606,11 @@ def run(args):
         return 1 if failing else 0
     runnable = [row for row in rows if not set(row["test"].split()) & set(failing)]
 
-    with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
-        results = list(pool.map(lambda row: run_mutant(row, snapshot, limits), runnable))
+    # Slowest units first, so that the last mutants to start are short ones
+    runnable.sort(key=lambda row: -limits[row["test"].split()[0]])
+    with concurrent.futures.ThreadPoolExecutor(JOBS) as workers:
+        results = dict(zip((row["id"] for row in runnable),
+                           workers.map(lambda row: run_mutant(row, snapshot, limits), runnable)))
 
     # Report
     counts = {}
@@ -379,29 +619,45 @@ def run(args):
     reasons = [row["waiver"].strip() for row in table]
     waived = sum(1 for reason in reasons if reason and not reason.startswith("equivalent"))
     report = []
-    for row, (verdict, unit, line) in zip(runnable, results):
+    records = []
+    for row in rows:
+        if row["id"] not in results:
+            report.append(f"m{row['id']:<3} {'not run':<10} {row['test']:<8} "
+                          f"unit test fails unmutated")
+            records.append({"id": row["id"], "verdict": "not run", "test": row["test"],
+                            "line": row["line"], "seconds": 0})
+            continue
+        verdict, unit, line, seconds = results[row["id"]]
         reason = row["waiver"].strip()
         if verdict == "survived" and reason:
             verdict = "equivalent" if reason.startswith("equivalent") else "waived"
         counts[verdict] = counts.get(verdict, 0) + 1
-        report.append(f"m{row['id']:<3} {verdict:<10} {unit:<8} "
+        report.append(f"m{row['id']:<3} {verdict:<10} {unit:<8} {seconds:4.0f} s  "
                       f"{row['file']}:{line}  {row['new']}")
+        records.append({"id": row["id"], "verdict": verdict, "test": unit, "line": line,
+                        "seconds": f"{seconds:.0f}"})
         if verdict in ("survived", "timed out", "no verdict"):
             bad.append(row["id"])
-    for row in rows:
-        if row not in runnable:
-            report.append(f"m{row['id']:<3} {'not run':<10} {row['test']:<8} "
-                          f"unit test fails unmutated")
     summary = ", ".join(f"{counts.get(key, 0)} {key}" for key in
                         ("killed", "survived", "equivalent", "waived", "not built", "line gone",
                          "timed out", "no verdict"))
-    report.append(f"mutants: {summary}, {len(rows) - len(runnable)} not run, "
-                  f"{len(table) - len(rows)} outside the selected units")
+    report.append(f"mutants: {len(rows)} rows, {summary}, {len(rows) - len(runnable)} not run, "
+                  f"{len(table) - len(rows)} outside the selected units, "
+                  f"{time.monotonic() - began:.0f} s")
     (WORK / "report.txt").write_text("\n".join(report) + "\n")
+    with REPORT.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=["id", "verdict", "test", "line", "seconds"],
+                                lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(records)
+    (WORK / "report.digest").write_text(digest(snapshot) + "\n")
     print("\n".join(report))
     if waived > MAX_WAIVED:
         print(f"mutants: {waived} rows waived, at most {MAX_WAIVED} allowed")
-    return 1 if bad or failing or waived > MAX_WAIVED else 0
+    if len(table) < TOTAL and not args.ids:
+        print(f"mutants: the table holds {len(table)} rows, not {TOTAL}")
+    return 1 if bad or failing or waived > MAX_WAIVED or (len(table) < TOTAL and not args.ids) \
+        else 0
 
 
 def main():
@@ -414,7 +670,7 @@ def main():
     draw_parser.add_argument("--units", nargs="*", help="draw only for these units")
     draw_parser.add_argument("--fill", action="store_true",
                              help="draw only the rows that bring the table back to 30")
-    commands.add_parser("prune", help="drop rows the last run found not built or line gone")
+    commands.add_parser("prune", help="drop rows whose line is gone or that do not build")
     run_parser = commands.add_parser("run", help="apply every row to a copy and run its test")
     run_parser.add_argument("--units", nargs="*", help="run only rows whose tests are these")
     run_parser.add_argument("--ids", nargs="*", type=int)
