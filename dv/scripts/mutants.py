@@ -588,29 +588,42 @@ def run(args):
     for name in ("rtl", "dv", "include"):
         shutil.copytree(ROOT / name, snapshot / name)
 
-    # Unmutated unit tests
+    # Unmutated unit tests, the largest first, and each unit's mutants queued as soon as its
+    # own test has passed, so that small units do not wait for the large ones
+    units.sort(key=lambda unit: -sum((snapshot / line).stat().st_size for line in
+                                     (snapshot / f"dv/unit/{unit}/{unit}.f").read_text().split()
+                                     if line.endswith(".sv")))
     limits = {}
     failing = []
+    results = {}
+
+    def base(unit):
+        folder = WORK / "base" / unit
+        link_tree(folder, snapshot)
+        return simulate(folder, unit, 900, keep=True)
+
     with concurrent.futures.ThreadPoolExecutor(JOBS) as workers:
-        def base(unit):
-            folder = WORK / "base" / unit
-            link_tree(folder, snapshot)
-            return simulate(folder, unit, 900, keep=True)
-        for unit, (verdict, seconds) in zip(units, workers.map(base, units)):
+        bases = {workers.submit(base, unit): unit for unit in units}
+        queued = {}
+        for done in concurrent.futures.as_completed(bases):
+            unit = bases[done]
+            verdict, seconds = done.result()
             print(f"base {unit:<8} {'passes' if verdict == 'survived' else verdict}"
                   f" ({seconds:.0f} s)", flush=True)
             limits[unit] = max(120, 5 * seconds + 60)
             if verdict != "survived":
                 failing.append(unit)
+            elif not args.base_only:
+                for row in rows:
+                    tests = row["test"].split()
+                    if row["id"] not in queued and all(test in limits for test in tests) \
+                            and not set(tests) & set(failing):
+                        queued[row["id"]] = workers.submit(run_mutant, row, snapshot, limits)
+        for number, future in queued.items():
+            results[number] = future.result()
     if args.base_only:
         return 1 if failing else 0
-    runnable = [row for row in rows if not set(row["test"].split()) & set(failing)]
-
-    # Slowest units first, so that the last mutants to start are short ones
-    runnable.sort(key=lambda row: -limits[row["test"].split()[0]])
-    with concurrent.futures.ThreadPoolExecutor(JOBS) as workers:
-        results = dict(zip((row["id"] for row in runnable),
-                           workers.map(lambda row: run_mutant(row, snapshot, limits), runnable)))
+    runnable = [row for row in rows if row["id"] in results]
 
     # Report
     counts = {}
@@ -630,7 +643,13 @@ def run(args):
         verdict, unit, line, seconds = results[row["id"]]
         reason = row["waiver"].strip()
         if verdict == "survived" and reason:
-            verdict = "equivalent" if reason.startswith("equivalent") else "waived"
+            verdict = "waived"
+            if reason.startswith("equivalent"):
+                # The proof is run again, so that a waiver cannot outlive the code it covers
+                passed, detail = prove_row(row)
+                verdict = "equivalent" if passed else "survived"
+                if not passed:
+                    print(f"m{row['id']}: equivalence not proved ({detail})")
         counts[verdict] = counts.get(verdict, 0) + 1
         report.append(f"m{row['id']:<3} {verdict:<10} {unit:<8} {seconds:4.0f} s  "
                       f"{row['file']}:{line}  {row['new']}")
@@ -660,6 +679,33 @@ def run(args):
         else 0
 
 
+def prove_row(row):
+    """Run the row's eqy check, gold from rtl/ and gate from a copy with the fault in it."""
+    config = ROOT / f"dv/mutants/m{row['id']}.eqy"
+    if not config.exists():
+        return False, f"no {config.relative_to(ROOT)}"
+    folder = WORK / "prove" / f"m{row['id']}"
+    link_tree(folder, ROOT)
+    (folder / "gold").symlink_to((ROOT / "rtl").resolve())
+    if apply(folder, row) is None:
+        return False, "line gone"
+    result = subprocess.run(["eqy", "-f", "-j", "2", "-d", "work", str(config)], cwd=folder,
+                            capture_output=True, text=True)
+    (folder / "eqy.log").write_text(result.stdout + result.stderr)
+    passed = result.returncode == 0 and "DONE (PASS" in result.stdout
+    return passed, str((folder / "eqy.log").relative_to(ROOT))
+
+
+def prove(args):
+    rows = [row for row in read_table() if row["id"] == str(args.id)]
+    if not rows:
+        print(f"prove: no row {args.id}")
+        return 1
+    passed, detail = prove_row(rows[0])
+    print(f"prove m{args.id}: {'equivalent' if passed else 'not proved'} ({detail})")
+    return 0 if passed else 1
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     commands = parser.add_subparsers(dest="command", required=True)
@@ -676,8 +722,10 @@ def main():
     run_parser.add_argument("--ids", nargs="*", type=int)
     run_parser.add_argument("--base-only", action="store_true",
                             help="only build and run the unmutated unit tests")
+    prove_parser = commands.add_parser("prove", help="run a row's eqy check of equivalence")
+    prove_parser.add_argument("id", type=int)
     args = parser.parse_args()
-    return {"draw": draw, "run": run, "prune": prune}[args.command](args)
+    return {"draw": draw, "run": run, "prune": prune, "prove": prove}[args.command](args)
 
 
 if __name__ == "__main__":
