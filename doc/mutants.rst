@@ -132,7 +132,8 @@ mutants are queued. Each mutant gets its own copy of ``rtl/`` in
 A mutant build starts from the objects of its unit's unmutated build. Every
 generated C++ file that comes out of Verilator unchanged gets its old time
 stamp back, so make recompiles only the files that the fault changed, which is
-mostly one or two. The unit tests are compiled at ``-O1`` (``-O0`` for the
+mostly one or two. The Verilator runtime objects are compiled once and copied
+into every unmutated build. The unit tests are compiled at ``-O1`` (``-O0`` for the
 code that runs once), because each one runs for seconds and its build is most
 of the cost.
 

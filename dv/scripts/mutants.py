@@ -13,14 +13,17 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/table.csv"
-WORK = ROOT / "build/mutants"
+WORK = Path(os.environ.get("MUTANT_WORK", ROOT / "build/mutants")).resolve()
 DROPPED = ROOT / "dv/mutants/dropped.csv"
 REPORT = WORK / "report.csv"
+RUNTIME = WORK / "runtime"
+RUNTIME_READY = threading.Event()
 FIELDS = ["id", "file", "line", "kind", "old", "new", "test", "waiver"]
 TOTAL = 30
 MIN_PER_UNIT = 3
@@ -516,6 +519,11 @@ def build(folder, unit, base=None):
         for name, (content, stamp) in sources_of(obj).items():
             if name in before and before[name][0] == content:
                 os.utime(obj / name, ns=(before[name][1], before[name][1]))
+        if base is None:
+            # Every unit links the same Verilator runtime, so it is compiled once
+            RUNTIME_READY.wait()
+            for path in RUNTIME.glob("verilated*.[od]"):
+                shutil.copyfile(path, obj / path.name)
         compile_run = subprocess.run(["make", "-C", str(obj), "-f", f"Vtb_{unit}.mk",
                                       "-j", str(MAKE_JOBS), f"Vtb_{unit}"] + OPT,
                                      capture_output=True, text=True)
@@ -523,6 +531,24 @@ def build(folder, unit, base=None):
         ok = compile_run.returncode == 0
     (folder / f"{unit}.build.log").write_text("".join(logs))
     return ok
+
+
+def build_runtime(unit, source):
+    """Compile the Verilator runtime objects once, from the model of one unit test."""
+    obj = RUNTIME / "obj"
+    try:
+        verilate = subprocess.run(VERILATOR + ["--top-module", f"tb_{unit}", "--Mdir", str(obj),
+                                               "-o", f"Vtb_{unit}", "-f",
+                                               f"dv/unit/{unit}/{unit}.f"],
+                                  cwd=source, capture_output=True, text=True)
+        names = [f"{name}.o" for name in ("verilated", "verilated_timing", "verilated_threads")]
+        if verilate.returncode == 0 and subprocess.run(
+                ["make", "-C", str(obj), "-f", f"Vtb_{unit}.mk", "-j", str(len(names))]
+                + names + OPT, capture_output=True, text=True).returncode == 0:
+            for path in obj.glob("verilated*.[od]"):
+                shutil.copyfile(path, RUNTIME / path.name)
+    finally:
+        RUNTIME_READY.set()
 
 
 def simulate(folder, unit, timeout, base=None, keep=False):
@@ -596,6 +622,12 @@ def run(args):
     limits = {}
     failing = []
     results = {}
+    if RUNTIME.exists():
+        shutil.rmtree(RUNTIME)
+    RUNTIME.mkdir(parents=True)
+    RUNTIME_READY.clear()
+    runtime = threading.Thread(target=build_runtime, args=(units[-1], snapshot))
+    runtime.start()
 
     def base(unit):
         folder = WORK / "base" / unit
