@@ -76,10 +76,10 @@ Cells per unit from `make synth BUILD=small`: brl_acl_upd 170,259,
 brl_acl_probe 78,735, brl_lpm_upd 77,918, brl_alloc 54,013, brl_lpm_pipe
 45,998, brl_cmd 19,068, brl_key 16,511, top-level glue 3,554.
 
-`make mutants` runs 18 of the 30 deliberate test bugs in `dv/mutants/table.csv`
-(the shares of brl_key, brl_slot_arb, the route pipe, the ACL probe, the ACL
-engine and brl_cmd): 16 killed, one proved equivalent, one does not build. See
-`doc/mutants.rst`.
+`make mutants` runs all 30 deliberate test bugs in `dv/mutants/table.csv`,
+each against its own unit test: 26 killed, one proved equivalent with eqy, two
+waived and one survivor (row 33). The run took 3,431 s of CPU, at least 14
+minutes on 4 cores. See `doc/mutants.rst`.
 
 ## Known issues
 
@@ -105,9 +105,10 @@ engine and brl_cmd): 16 killed, one proved equivalent, one does not build. See
   backtracking, so table full can come while another path exists. ACL tuples
   first report table full at 456 of 512 slots (small) and 1,632 of 2,048
   (large), above the rated 50%.
-- Mutant row 17 survives and has no proof of equivalence, so the share of the
-  route engine and allocator is not in `make mutants`. Rows 6 and 26 left the
-  table (no build, line gone) and have not been replaced by a new draw.
+- Mutant row 33 (reset value of `probe_valid_s2` in brl_acl_probe) survives
+  the probe unit test and has no waiver, so `make mutants` fails. The test
+  needs a check that no ACL hit comes out without a lookup after a reset in
+  mid-stream.
 - The coverage and formal targets are not built yet.
 - CI took 27 minutes on an 8-core machine, above the 10-minute aim, and will
   take longer on 2 cores. Verilator inlines every task call of the test
