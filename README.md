@@ -80,10 +80,10 @@ predates the page-list allocator. Synthesized alone
 and 9 SRAM macros against its budget of 12K, with +521 ps of setup slack
 before placement.
 
-`make mutants` runs 18 of the 30 deliberate test bugs in `dv/mutants/table.csv`
-(the shares of brl_key, brl_slot_arb, the route pipe, the ACL probe, the ACL
-engine and brl_cmd): 16 killed, one proved equivalent, one does not build. See
-`doc/mutants.rst`.
+`make mutants` runs all 30 deliberate test bugs in `dv/mutants/table.csv`,
+each against its own unit test: 26 killed, one proved equivalent with eqy, two
+waived and one survivor (row 33). The run took 3,431 s of CPU, at least 14
+minutes on 4 cores. See `doc/mutants.rst`.
 
 ## Known issues
 
@@ -117,9 +117,10 @@ engine and brl_cmd): 16 killed, one proved equivalent, one does not build. See
   backtracking, so table full can come while another path exists. ACL tuples
   first report table full at 456 of 512 slots (small) and 1,632 of 2,048
   (large), above the rated 50%.
-- Mutant row 17 survives and has no proof of equivalence, so the share of the
-  route engine and allocator is not in `make mutants`. Rows 6 and 26 left the
-  table (no build, line gone) and have not been replaced by a new draw.
+- Mutant row 33 (reset value of `probe_valid_s2` in brl_acl_probe) survives
+  the probe unit test and has no waiver, so `make mutants` fails. The test
+  needs a check that no ACL hit comes out without a lookup after a reset in
+  mid-stream.
 - The coverage and formal targets are not built yet.
 - CI took 27 minutes on an 8-core machine, above the 10-minute aim, and will
   take longer on 2 cores. Verilator inlines every task call of the test
