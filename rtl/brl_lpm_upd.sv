@@ -94,15 +94,6 @@ module brl_lpm_upd
 
   assign host_cmd = (cmd_q.fam == FAM_V6) && (cmd_q.len == LEN_W'(ADDR_W));
 
-  function automatic logic [ALLOC_BANK_W-1:0] lowest_bank(input logic [ALLOC_BANKS-1:0] banks);
-    for (int b = 0; b < ALLOC_BANKS; b++) begin
-      if (banks[b]) begin
-        return ALLOC_BANK_W'(b);
-      end
-    end
-    return '0;
-  endfunction
-
   // Planner
   logic                           walk_start;
   logic                           plan_start;
@@ -181,114 +172,60 @@ module brl_lpm_upd
       .plan_fill_res              (plan_fill_res)
   );
 
-  // Array sizes. Only the copied array has a size other than one.
-  function automatic logic [ALLOC_SIZE_W-1:0] array_size(
-      input logic [ALLOC_BANK_W-1:0] bank, input logic [ALLOC_BANK_W-1:0] copy_bank,
-      input logic copy_en, input logic [ALLOC_SIZE_W-1:0] copy_size);
-    return (copy_en && bank == copy_bank) ? copy_size : ALLOC_SIZE_W'(1);
-  endfunction
+  // Reservations and frees
+  logic                                    reserve_load;
+  logic                                    reserve_run;
+  logic                                    reserve_settled;
+  logic                                    reserve_failed;
+  logic [ALLOC_BANKS-1:0][ALLOC_PTR_W-1:0] ptr_q;
+  logic [ALLOC_PTR_W-1:0]                  copy_new_ptr;
+  logic                                    free_load;
+  logic                                    undo_load;
+  logic                                    free_settled;
+  logic                                    commit_grant;
 
-  // Reservations
-  logic       [ ALLOC_BANKS-1:0]                  resv_pending_q;
-  logic       [ ALLOC_BANKS-1:0]                  resv_issued_q;
-  logic       [ ALLOC_BANKS-1:0]                  resv_ok_q;
-  logic                                           resv_fail_q;
-  logic       [ ALLOC_BANKS-1:0][ALLOC_PTR_W-1:0] ptr_q;
-  logic                                           alloc_valid_q;
-  alloc_req_t                                     alloc_req_q;
-  logic                                           alloc_load;
-  logic       [ALLOC_BANK_W-1:0]                  alloc_bank;
-  logic       [ALLOC_BANK_W-1:0]                  rsp_bank;
-  logic                                           resv_settled;
-  logic       [ ALLOC_BANKS-1:0]                  issued_n;
+  assign reserve_load = (state_q == ST_PLAN) && plan_done && !plan_early;
+  assign reserve_run  = state_q == ST_RESERVE;
+  assign undo_load    = (state_q == ST_RESERVE) && reserve_settled && reserve_failed;
+  assign free_load    = (state_q == ST_COMMIT) && commit_grant;
 
-  assign alloc_bank = lowest_bank(resv_pending_q);
-  assign rsp_bank = lowest_bank(resv_issued_q);
-  assign alloc_load   = (state_q == ST_RESERVE) && !resv_fail_q && (resv_pending_q != '0) &&
-      (!alloc_valid_q || alloc_lpmupd_req_ready);
-  assign resv_settled = (resv_pending_q == '0 || resv_fail_q) && (resv_issued_q == '0) &&
-      !alloc_valid_q;
-
-  always_comb begin
-    issued_n = resv_issued_q;
-    if (alloc_lpmupd_rsp_valid) begin
-      issued_n[rsp_bank] = 1'b0;
-    end
-    if (alloc_load) begin
-      issued_n[alloc_bank] = 1'b1;
-    end
-  end
-
-  assign lpmupd_alloc_req_valid = alloc_valid_q;
-  assign lpmupd_alloc_req = alloc_req_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      resv_pending_q <= '0;
-      resv_issued_q  <= '0;
-      resv_ok_q      <= '0;
-      resv_fail_q    <= 1'b0;
-      alloc_valid_q  <= 1'b0;
-      alloc_req_q    <= '0;
-    end else begin
-      resv_issued_q <= issued_n;
-
-      if (state_q == ST_PLAN && plan_done) begin
-        resv_pending_q <= plan_early ? '0 : plan_alloc_need;
-        resv_ok_q      <= '0;
-        resv_fail_q    <= 1'b0;
-      end else begin
-        if (alloc_load) begin
-          resv_pending_q[alloc_bank] <= 1'b0;
-        end
-        if (alloc_lpmupd_rsp_valid && alloc_lpmupd_rsp.ok) begin
-          resv_ok_q[rsp_bank] <= 1'b1;
-        end
-        if (alloc_lpmupd_rsp_valid && !alloc_lpmupd_rsp.ok) begin
-          resv_fail_q <= 1'b1;
-        end
-      end
-
-      if (alloc_load) begin
-        alloc_valid_q <= 1'b1;
-        alloc_req_q.bank <= alloc_bank;
-        alloc_req_q.size <= array_size(
-            alloc_bank, plan_copy_bank, plan_copy_en, plan_copy_new_size
-        );
-        alloc_req_q.for_delete <= cmd_q.del;
-      end else if (alloc_lpmupd_req_ready) begin
-        alloc_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  // Reserved pointers. A node bank's entry holds the walk's path address until
-  // the bank gets a new array, which is how a collapse finds what it frees.
-  always_ff @(posedge clk) begin
-    if (pipe_lpmupd_walk_node_valid) begin
-      ptr_q[pipe_lpmupd_walk_node.level] <= ALLOC_PTR_W'(pipe_lpmupd_walk_node.addr);
-    end
-    if (alloc_lpmupd_rsp_valid) begin
-      ptr_q[rsp_bank] <= alloc_lpmupd_rsp.ptr;
-    end
-  end
-
-  // Pointer of one bank, as a one-hot AND-OR select
-  function automatic logic [ALLOC_PTR_W-1:0] bank_ptr(
-      input logic [ALLOC_BANKS-1:0][ALLOC_PTR_W-1:0] ptrs, input logic [ALLOC_BANK_W-1:0] bank);
-    logic [ALLOC_PTR_W-1:0] ptr;
-    ptr = '0;
-    for (int b = 0; b < ALLOC_BANKS; b++) begin
-      ptr = ptr | (ptrs[b] & {ALLOC_PTR_W{bank == ALLOC_BANK_W'(b)}});
-    end
-    return ptr;
-  endfunction
-
-  logic [ALLOC_PTR_W-1:0] copy_new_ptr;
-  logic [ALLOC_PTR_W-1:0] free_bank_ptr;
-
-  assign copy_new_ptr  = bank_ptr(ptr_q, plan_copy_bank);
-  assign free_bank_ptr = bank_ptr(ptr_q, free_bank);
+  brl_lpm_reserve u_reserve (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .walk_node_valid        (pipe_lpmupd_walk_node_valid),
+      .walk_node_level        (pipe_lpmupd_walk_node.level),
+      .walk_node_addr         (pipe_lpmupd_walk_node.addr),
+      .reserve_load           (reserve_load),
+      .reserve_need           (plan_alloc_need),
+      .reserve_run            (reserve_run),
+      .reserve_for_delete     (cmd_q.del),
+      .copy_en                (plan_copy_en),
+      .copy_bank              (plan_copy_bank),
+      .copy_size              (plan_copy_new_size),
+      .reserve_settled        (reserve_settled),
+      .reserve_failed         (reserve_failed),
+      .reserve_ptr            (ptr_q),
+      .reserve_copy_ptr       (copy_new_ptr),
+      .free_load              (free_load),
+      .free_need              (plan_free_need),
+      .undo_load              (undo_load),
+      .free_run               (state_q == ST_FREE),
+      .undo_run               (state_q == ST_UNDO),
+      .free_bank              (free_bank),
+      .free_path              (plan_free_path),
+      .free_ptr               (plan_free_ptr),
+      .free_size              (plan_free_size),
+      .free_refill            (plan_free_refill),
+      .free_settled           (free_settled),
+      .lpmupd_alloc_req_valid (lpmupd_alloc_req_valid),
+      .lpmupd_alloc_req       (lpmupd_alloc_req),
+      .alloc_lpmupd_req_ready (alloc_lpmupd_req_ready),
+      .alloc_lpmupd_rsp_valid (alloc_lpmupd_rsp_valid),
+      .alloc_lpmupd_rsp       (alloc_lpmupd_rsp),
+      .lpmupd_alloc_free_valid(lpmupd_alloc_free_valid),
+      .lpmupd_alloc_free      (lpmupd_alloc_free),
+      .alloc_lpmupd_free_ready(alloc_lpmupd_free_ready)
+  );
 
   // Word of a new node at one level, built from the reserved pointers
   function automatic node_word_t grow_word(input int level);
@@ -324,7 +261,7 @@ module brl_lpm_upd
   res_acc_t  copy_res_acc;
   logic      copy_res_grant;
 
-  assign copy_start = (state_q == ST_RESERVE) && resv_settled && !resv_fail_q && plan_copy_en;
+  assign copy_start = (state_q == ST_RESERVE) && reserve_settled && !reserve_failed && plan_copy_en;
 
   brl_lpm_copy u_copy (
       .clk                (clk),
@@ -408,19 +345,6 @@ module brl_lpm_upd
     end
   end
 
-  // Frees
-  logic        [ALLOC_BANKS-1:0] free_pend_q;
-  logic                          free_valid_q;
-  alloc_free_t                   free_q;
-  logic                          free_load;
-
-  assign free_bank = lowest_bank(free_pend_q);
-  assign free_load = (state_q == ST_FREE || state_q == ST_UNDO) && (free_pend_q != '0) &&
-      (!free_valid_q || alloc_lpmupd_free_ready);
-
-  assign lpmupd_alloc_free_valid = free_valid_q;
-  assign lpmupd_alloc_free = free_q;
-
   // Clearing the root table after reset
   logic [ROOT_AW-1:0] init_root_addr_q;
   logic               init_root_done_q;
@@ -446,7 +370,6 @@ module brl_lpm_upd
   logic      [NUM_LEVELS-1:0] commit_node_sel;
   logic                       commit_root_sel;
   logic                       single_res_sel;
-  logic                       commit_grant;
 
   always_comb begin
     if (copy_busy) begin
@@ -519,9 +442,6 @@ module brl_lpm_upd
       single_pend_q     <= '0;
       res_single_pend_q <= 1'b0;
       commit_valid_q    <= 1'b0;
-      free_pend_q       <= '0;
-      free_valid_q      <= 1'b0;
-      free_q            <= '0;
       lpmupd_init_done  <= 1'b0;
     end else begin
       // Single writes retire on their grants
@@ -532,26 +452,6 @@ module brl_lpm_upd
       end
       if (single_res_sel && arb_lpmupd_res_grant) begin
         res_single_pend_q <= 1'b0;
-      end
-
-      // Free requests, one bank at a time
-      if (free_load) begin
-        free_pend_q[free_bank] <= 1'b0;
-        free_valid_q           <= 1'b1;
-        free_q.bank            <= free_bank;
-        if (state_q == ST_UNDO) begin
-          free_q.ptr <= free_bank_ptr;
-          free_q.size <= array_size(free_bank, plan_copy_bank, plan_copy_en, plan_copy_new_size);
-          free_q.quarantine <= 1'b0;
-          free_q.refill <= 1'b0;
-        end else begin
-          free_q.ptr        <= plan_free_path ? free_bank_ptr : plan_free_ptr;
-          free_q.size       <= plan_free_size;
-          free_q.quarantine <= 1'b1;
-          free_q.refill     <= plan_free_refill;
-        end
-      end else if (alloc_lpmupd_free_ready) begin
-        free_valid_q <= 1'b0;
       end
 
       unique case (state_q)
@@ -597,10 +497,9 @@ module brl_lpm_upd
 
         // Every array is reserved before anything is written
         ST_RESERVE: begin
-          if (resv_settled) begin
-            if (resv_fail_q) begin
-              free_pend_q <= resv_ok_q;
-              state_q     <= ST_UNDO;
+          if (reserve_settled) begin
+            if (reserve_failed) begin
+              state_q <= ST_UNDO;
             end else begin
               single_pend_q     <= plan_grow_single;
               res_single_pend_q <= plan_grow_res;
@@ -620,20 +519,19 @@ module brl_lpm_upd
         ST_COMMIT: begin
           if (commit_grant) begin
             commit_valid_q <= 1'b0;
-            free_pend_q    <= plan_free_need;
             state_q        <= ST_FREE;
           end
         end
 
         ST_UNDO: begin
-          if (free_pend_q == '0 && !free_valid_q) begin
+          if (free_settled) begin
             status_q <= STATUS_TABLE_FULL;
             state_q  <= ST_DONE;
           end
         end
 
         ST_FREE: begin
-          if (free_pend_q == '0 && !free_valid_q) begin
+          if (free_settled) begin
             status_q <= STATUS_OK;
             state_q  <= ST_DONE;
           end

@@ -12,6 +12,7 @@ rtl/brl_acl_probe.sv
 rtl/brl_lpm_plan.sv
 rtl/brl_lpm_copy.sv
 rtl/brl_lpm_host.sv
+rtl/brl_lpm_reserve.sv
 rtl/brl_lpm_upd.sv
 rtl/brl_alloc_run.sv
 rtl/brl_alloc_bank.sv
