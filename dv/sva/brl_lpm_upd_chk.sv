@@ -264,6 +264,20 @@ module brl_lpm_upd_chk
     end
   end
 
+  // Page bounds of reserved and freed arrays
+  function automatic logic in_one_page(input logic [ALLOC_PTR_W-1:0] ptr,
+                                       input logic [ALLOC_SIZE_W-1:0] size);
+    return int'(ptr % PAGE_GRANULES) + int'(size) <= PAGE_GRANULES;
+  endfunction
+
+  function automatic logic size_fits_bank(input logic [ALLOC_BANK_W-1:0] bank,
+                                          input logic [ALLOC_SIZE_W-1:0] size);
+    if (size == '0) begin
+      return 1'b0;
+    end
+    return int'(size) <= (bank == ALLOC_BANK_W'(RES_BANK) ? MAX_RES_ARRAY : MAX_CHILD_ARRAY);
+  endfunction
+
   // Handshakes hold until taken
   root_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -358,6 +372,28 @@ module brl_lpm_upd_chk
   host_commands_stay_in_host_ways :
   assert property (@(posedge clk) disable iff (!rst_n)
     active_q && host_cmd_q |-> !any_table_write && !lpmupd_alloc_req_valid);
+
+  // No array is placed across a page, and none is larger than its bank allows
+  request_size_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_accept |-> lpmupd_alloc_req.bank < ALLOC_BANK_W'(ALLOC_BANKS) &&
+      size_fits_bank(
+      lpmupd_alloc_req.bank, lpmupd_alloc_req.size
+  ));
+
+  reserved_in_one_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alloc_lpmupd_rsp_valid && alloc_lpmupd_rsp.ok |->
+      in_one_page(
+      alloc_lpmupd_rsp.ptr, order_size_q[order_rd_q]
+  ));
+
+  freed_in_one_page :
+  assert property (@(posedge clk) disable iff (!rst_n) free_accept |-> size_fits_bank(
+      lpmupd_alloc_free.bank, lpmupd_alloc_free.size
+  ) && in_one_page(
+      lpmupd_alloc_free.ptr, lpmupd_alloc_free.size
+  ));
 
   // Frees follow the commit, and unlinked arrays leave a table untouched
   free_after_commit :
