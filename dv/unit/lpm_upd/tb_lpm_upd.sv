@@ -464,6 +464,12 @@ module tb_lpm_upd;
   bit allow_full;
   int commands;
 
+  // Clocks from acceptance to the completion, trie and host commands apart
+  longint trie_clocks;
+  longint host_clocks;
+  int trie_commands;
+  int host_commands;
+
   task automatic route(input bit del, input int vrf, input logic fam, input int len,
                        input logic [ADDR_W-1:0] addr, input logic [NH_W-1:0] nh,
                        output status_e status);
@@ -472,6 +478,8 @@ module tb_lpm_upd;
     status_e expected;
     bit exists;
     int frees_before;
+    longint accepted_at;
+    longint done_at;
 
     cmd.del = del;
     cmd.vrf = VRF_W'(vrf);
@@ -494,10 +502,13 @@ module tb_lpm_upd;
     cmd_lpmupd_valid = 1'b1;
     cmd_lpmupd_cmd   = cmd;
     while (!lpmupd_cmd_ready) @(negedge clk);
+    accepted_at = cycle;
+    done_at = 0;
     @(negedge clk);
     cmd_lpmupd_valid = 1'b0;
     // Completion, with random backpressure
     forever begin
+      if (lpmupd_cmd_done_valid && done_at == 0) done_at = cycle;
       cmd_lpmupd_done_ready = $urandom_range(9) < 7;
       if (lpmupd_cmd_done_valid && cmd_lpmupd_done_ready) break;
       @(negedge clk);
@@ -507,6 +518,13 @@ module tb_lpm_upd;
     cmd_lpmupd_done_ready = 1'b0;
     commands++;
     status_count[status]++;
+    if (fam == FAM_V6 && len == ADDR_W) begin
+      host_clocks += done_at - accepted_at;
+      host_commands++;
+    end else begin
+      trie_clocks += done_at - accepted_at;
+      trie_commands++;
+    end
     last_progress = cycle;
     if (host_writes > most_host_writes) most_host_writes = host_writes;
     if (verbose) $display("%0d: %s %s -> %s", cycle, del ? "delete" : "add", key, status.name());
@@ -721,6 +739,10 @@ module tb_lpm_upd;
     errors = 0;
     cycle = 0;
     commands = 0;
+    trie_clocks = 0;
+    host_clocks = 0;
+    trie_commands = 0;
+    host_commands = 0;
     allow_full = 0;
     rst_n = 1'b0;
     cmd_lpmupd_valid = 1'b0;
@@ -754,6 +776,9 @@ module tb_lpm_upd;
     $display("commands %0d: ok %0d, table full %0d, not found %0d, duplicate %0d", commands,
              status_count[STATUS_OK], status_count[STATUS_TABLE_FULL],
              status_count[STATUS_NOT_FOUND], status_count[STATUS_DUPLICATE]);
+    $display("mean clocks per route command at %0d%% lookup load: %.1f (%0d trie), %.1f (%0d host)",
+             u_banks.load_percent, real'(trie_clocks) / trie_commands, trie_commands,
+             real'(host_clocks) / host_commands, host_commands);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
