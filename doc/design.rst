@@ -144,8 +144,9 @@ commits with one word write, and then frees the old arrays. While the walk
 runs, the planner (``brl_lpm_plan``) keeps only two node words: the deepest one
 on the path, and the deepest one above the target that would survive a
 collapse (it holds a prefix or at least two children). The address of every
-node on the path goes into the engine's pointer register for that bank, where
-a collapse later finds the single-word arrays it frees. Two registered steps
+node on the path goes into the pointer register for that bank in the
+allocator client (``brl_lpm_reserve``), where a collapse later finds the
+single-word arrays it frees. Two registered steps
 after the walk give the status, the banks to reserve and free, the one array
 to copy and the commit word. No node word on the path is read twice.
 
@@ -160,7 +161,12 @@ single-word nodes and the one-slot result array of a new path go to their own
 banks at the same time, and the commit waits until every one of these writes
 has been performed. The engine assumes only that an array it reserves is
 contiguous (words in a node bank, slots in the result bank), which holds
-because no array crosses a page.
+because the allocator places no array across a page. The largest arrays are 16
+node words and 30 result slots, so every request fits in one page of 32
+granules. ``brl_lpm_upd_chk`` asserts that every request asks for 1 to 16
+words in a node bank or 1 to 30 slots in the result bank, and that every array
+handed out or freed lies inside one page (pointer modulo 32, plus size, is at
+most 32).
 
 Host routes (``brl_lpm_host``) take only the two bucket addresses from the
 walk. The engine reads both buckets and compares them one entry per clock, so
@@ -176,6 +182,37 @@ by the next move, which starts after the write of the new copy was performed,
 so the entry can be found at every clock. After reset the same module clears
 both host ways.
 
+The route engine of the small build synthesizes to 22,549 cells with a worst
+setup slack of +587 ps at the slow corner (``make synth BUILD=small
+UNIT=brl_lpm_upd``), against a budget of 25,000 cells. We also ran that target
+once with the submodules kept apart (``SYNTH_KEEP_MODULES``), before the
+allocator client moved into ``brl_lpm_reserve``:
+
+=================================  =======
+Part                               Cells
+=================================  =======
+``brl_lpm_host``                   8,151
+``brl_lpm_copy``                   3,373
+``brl_lpm_plan``                   3,239
+``brl_lpm_upd`` and the client     9,746
+=================================  =======
+
+The host part is the largest because a bucket is written whole, so one 644-bit
+bucket is held in flops while its write waits for a slot, and the alternate
+bucket of a moved entry needs the hash of both ways over 140 key bits. About
+1,150 cells of the engine are buffers on port copies, because the host access
+drives both ways and the shared node access drives all 16 levels. Note that
+the engine keeps no path word it could re-read and no whole array, so we left
+the host compare at one entry per clock and did not serialize it further.
+
+``unit_lpm_upd`` prints the mean clocks from accepting a command to its
+completion. Its bank model gives each slot to a lookup at random with the
+load set by ``+LOAD`` (80% by default), and its table is small. With seed 11
+on the small build it measured 123.9 clocks per trie command and 81.1 per host
+command at 80%, and 175.7 and 111.3 at 90%. The route command target of the
+requirements is measured by ``perf_route_mix`` in ``make perf`` on the large
+build.
+
 The allocator serves one request at a time (``alloc_req_t``: bank 0 to 15 for
 the node banks, 16 for the result bank, a size in words or slots, and whether a
 delete asks). The answer comes some cycles later as ``alloc_lpmupd_rsp_valid``
@@ -186,6 +223,13 @@ quarantine for ``QUARANTINE_CLOCKS`` from the clock the free is accepted) and
 whether it may refill the delete reserve. ``brl_lpm_upd`` sends the frees of a
 command's old arrays only after the clock in which its commit was performed,
 and sends its completion after them.
+
+``brl_lpm_reserve`` is the engine's side of these two ports. It asks for the
+command's arrays one bank at a time, lowest bank first, and keeps one pointer
+per bank. If any answer is out-of-memory, it stops asking, and once every
+answer is in it returns the arrays it did get as unlinked frees, so the
+command ends as table full with nothing written. After the commit it sends the
+frees of the old arrays, again one bank at a time.
 
 We cut every bank into pages of 32 granules (``PAGE_GRANULES``), where a
 granule is a node word or a result slot, and no array crosses a page. For every
