@@ -24,10 +24,6 @@ module brl_slot_arb_formal
     input res_acc_t                        lpmupd_arb_res,
     input logic      [ HOST_WAYS-1:0]      lpmupd_arb_host_valid,
     input host_acc_t [ HOST_WAYS-1:0]      lpmupd_arb_host,
-    input logic      [NUM_LEVELS-1:0]      alloc_arb_node_valid,
-    input node_acc_t [NUM_LEVELS-1:0]      alloc_arb_node,
-    input logic                            alloc_arb_res_valid,
-    input res_acc_t                        alloc_arb_res,
     input logic      [NUM_TUPLES-1:0][1:0] aclupd_arb_valid,
     input acl_acc_t  [NUM_TUPLES-1:0][1:0] aclupd_arb_acc
 );
@@ -67,8 +63,6 @@ module brl_slot_arb_formal
   logic      [NUM_LEVELS-1:0]      arb_lpmupd_node_grant;
   logic                            arb_lpmupd_res_grant;
   logic      [ HOST_WAYS-1:0]      arb_lpmupd_host_grant;
-  logic      [NUM_LEVELS-1:0]      arb_alloc_node_grant;
-  logic                            arb_alloc_res_grant;
   logic      [NUM_TUPLES-1:0][1:0] arb_aclupd_grant;
   logic                            arb_pipe_root_valid;
   root_acc_t                       arb_pipe_root;
@@ -126,9 +120,6 @@ module brl_slot_arb_formal
     end
   end
 
-  // The node and result banks have the route engine as their only client
-  always_comb assume (alloc_arb_node_valid == '0 && !alloc_arb_res_valid);
-
   // Wait counters
   function automatic logic [WAIT_W-1:0] next_wait(input logic [WAIT_W-1:0] count, input logic valid,
                                                   input logic grant);
@@ -173,9 +164,7 @@ module brl_slot_arb_formal
     if (rst_n) begin
       assert (!(arb_lpmupd_root_grant && pipe_arb_root_use));
       assert (!(arb_pipe_res_valid && pipe_arb_res_use));
-      assert (!(arb_lpmupd_res_grant && arb_alloc_res_grant));
       assert ((arb_pipe_node_valid & pipe_arb_node_use) == '0);
-      assert ((arb_lpmupd_node_grant & arb_alloc_node_grant) == '0);
       assert ((arb_pipe_host_valid & pipe_arb_host_use) == '0);
       assert (!(arb_probe_acl_valid != '0 && probe_arb_acl_use));
     end
