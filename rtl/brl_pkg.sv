@@ -15,13 +15,14 @@ package brl_pkg;
   };
   localparam bit BUILD_LARGE = 1'b1;
 `elsif BRL_BUILD_FORMAL
-  // Proof harnesses only: four tuples of two buckets per way, tiny route banks
+  // Proof harnesses only: four tuples of two buckets per way, and route banks
+  // of the delete reserve plus a few pages
   localparam int NUM_VRF = 16;
   localparam int NUM_TUPLES = 4;
   localparam int ACL_BUCKETS = 2;
   localparam int HOST_BUCKETS = 4;
-  localparam int RES_WORDS = 64;
-  localparam int LEVEL_DEPTH[16] = '{default: 64};
+  localparam int RES_WORDS = 2;
+  localparam int LEVEL_DEPTH[16] = '{default: 8};
   localparam bit BUILD_LARGE = 1'b0;
 `else
   localparam int NUM_VRF = 256;
@@ -37,8 +38,22 @@ package brl_pkg;
 `endif
   // verilog_format: on
 
-  // Field widths
+  // Trie depth and page geometry. Proof harnesses take two levels and pages of
+  // four granules, which keeps the allocator's initialization and quarantine
+  // within a useful proof depth.
+`ifdef BRL_BUILD_FORMAL
+  localparam int NUM_LEVELS = 2;
+  localparam int MAX_CHILD_ARRAY = 3;
+  localparam int MAX_RES_ARRAY = 3;
+  localparam int PAGE_GRANULES = 4;
+`else
   localparam int NUM_LEVELS = 16;
+  localparam int MAX_CHILD_ARRAY = 16;
+  localparam int MAX_RES_ARRAY = 30;
+  localparam int PAGE_GRANULES = 32;
+`endif
+
+  // Field widths
   localparam int VRF_W = 12;
   localparam int ADDR_W = 128;
   localparam int NH_W = 20;
@@ -73,10 +88,7 @@ package brl_pkg;
   localparam int ALLOC_SIZE_W = 5;
   localparam int ALLOC_PTR_W = RES_SLOT_W > NODE_PTR_W ? RES_SLOT_W : NODE_PTR_W;
   localparam int RES_BANK = NUM_LEVELS;
-  localparam int MAX_CHILD_ARRAY = 16;
-  localparam int MAX_RES_ARRAY = 30;
   localparam int COUNT_W = 24;
-  localparam int PAGE_GRANULES = 32;
   localparam int CLASS_W = $clog2(PAGE_GRANULES + 1);
 
   // Pipeline stage plan, in clocks after the intake register (cycle 0). Some
