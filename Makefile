@@ -73,27 +73,36 @@ elab:
 	  echo "elab: $$b clean"; \
 	done
 
-# SymbiYosys proofs at small sizes, run in parallel. A proof that fails, times
-# out or cannot start fails the target.
+# SymbiYosys proofs at small sizes. Every task of a proof is one job, two at a
+# time, each under its own time limit. A task that fails, times out or cannot
+# start fails its proof and the target.
 FORMAL_PROOFS ?= brl_key brl_slot_arb brl_cmd brl_acl_move brl_free_list
 FORMAL_TIMEOUT ?= 600
+FORMAL_JOBS ?= 2
 
 formal:
 	@command -v sby >/dev/null || { echo "formal: sby not found"; exit 1; }
-	@mkdir -p build/formal
+	@rm -rf build/formal; mkdir -p build/formal
 	@for p in $(FORMAL_PROOFS); do \
-	  rm -rf build/formal/$$p build/formal/$${p}_*; \
-	  ( cd dv/formal && timeout $(FORMAL_TIMEOUT) sby -f --prefix ../../build/formal/$$p $$p.sby \
-	    >../../build/formal/$$p.log 2>&1; echo $$? >../../build/formal/$$p.rc ) & \
-	done; wait; \
-	fail=0; \
+	  tasks=$$(sed -n '/^\[tasks\]/,/^\[/{/^[a-z_]/p}' dv/formal/$$p.sby); \
+	  if [ -z "$$tasks" ]; then echo "$$p"; else for t in $$tasks; do echo "$$p $$t"; done; fi; \
+	done | xargs -P $(FORMAL_JOBS) -L 1 sh -c \
+	  'name=$$0$${1:+_$$1}; start=$$(date +%s); \
+	   ( cd dv/formal && timeout $(FORMAL_TIMEOUT) sby -f -j 1 --prefix ../../build/formal/$$0 $$0.sby $$1 \
+	     >../../build/formal/$$name.log 2>&1 ); echo $$? >build/formal/$$name.rc; \
+	   echo $$(( $$(date +%s) - start )) >build/formal/$$name.time'
+	@fail=0; \
 	for p in $(FORMAL_PROOFS); do \
-	  if [ "$$(cat build/formal/$$p.rc 2>/dev/null)" = 0 ] && grep -q "DONE (PASS" build/formal/$$p.log \
-	      && ! grep "DONE (" build/formal/$$p.log | grep -qv "DONE (PASS"; then \
-	    echo "PASS  $$p"; \
-	  else \
-	    echo "FAIL  $$p (build/formal/$$p.log)"; fail=1; \
-	  fi; \
+	  tasks=$$(sed -n '/^\[tasks\]/,/^\[/{/^[a-z_]/p}' dv/formal/$$p.sby); \
+	  for t in $${tasks:-""}; do \
+	    name=$$p$${t:+_$$t}; \
+	    if [ "$$(cat build/formal/$$name.rc 2>/dev/null)" = 0 ] && grep -q "DONE (PASS" build/formal/$$name.log \
+	        && ! grep "DONE (" build/formal/$$name.log | grep -qv "DONE (PASS"; then \
+	      echo "PASS  $$name ($$(cat build/formal/$$name.time) s)"; \
+	    else \
+	      echo "FAIL  $$name (build/formal/$$name.log)"; fail=1; \
+	    fi; \
+	  done; \
 	done; \
 	exit $$fail
 

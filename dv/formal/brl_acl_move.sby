@@ -1,6 +1,6 @@
 # A rule live in the looked-up version matches at every clock, moves included.
-# The reach task must find a checked lookup during a cuckoo move within the
-# same depth, or the bounded proof says nothing about moves.
+# The reach task must find the watched rule moved beside a checked lookup
+# within the same depth, or the bounded proof says nothing about moves.
 
 [tasks]
 bmc
@@ -9,15 +9,24 @@ reach
 [options]
 bmc: mode bmc
 reach: mode cover
-depth 30
+depth 32
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -D BRL_BUILD_FORMAL brl_pkg.sv brl_ram_1rw.sv brl_acl_probe.sv brl_acl_clean.sv brl_acl_upd.sv brl_acl_move_formal.sv --top brl_acl_move_formal
+read_slang -D BRL_BUILD_FORMAL -G WARM_ADDS=7 brl_pkg.sv brl_ram_1rw.sv brl_acl_probe.sv brl_acl_stash.sv brl_acl_clean.sv brl_acl_upd.sv brl_acl_move_formal.sv --top brl_acl_move_formal
 prep -top brl_acl_move_formal
-memory_map
+# Reset, the initialization pass and the warm-up adds run in simulation, and
+# the proof starts from the state they leave, two clocks before the last
+# warm-up add completes. Yosys simulates no formal cells, so they are lowered
+# first.
+chformal -lower
+sim -clock clk -zinit -n 71 -w
+# The bucket banks become flops so that their constant bits fold away. The
+# written-bucket list of cleanup stays a memory, because mapping its 2,048
+# entries would multiply the model.
+memory_map t:$mem_v2 r:SIZE<1024 %i
 opt -fast
 # Flops without a reset and the banks start at zero, which lets the constant
 # key bits fold away
@@ -29,6 +38,7 @@ opt_clean
 ../../rtl/brl_pkg.sv
 ../../rtl/brl_ram_1rw.sv
 ../../rtl/brl_acl_probe.sv
+../../rtl/brl_acl_stash.sv
 ../../rtl/brl_acl_clean.sv
 ../../rtl/brl_acl_upd.sv
 brl_acl_move_formal.sv

@@ -2,7 +2,8 @@
 module brl_acl_move_formal
   import brl_pkg::*;
 #(
-    parameter int KEY_BITS = 3
+    parameter int KEY_BITS = 3,
+    parameter int WARM_ADDS = 0
 ) (
     input logic                   clk,
     input logic                   cmd_offer,
@@ -10,11 +11,13 @@ module brl_acl_move_formal
     input logic    [KEY_BITS-1:0] cmd_key,
     input logic                   done_ready,
     input logic                   lookup_offer,
+    input logic                   lookup_inactive,
     input logic    [KEY_BITS-1:0] lookup_key,
     input logic    [KEY_BITS-1:0] watch_key
 );
 
-  localparam int COMPARE_STAGES = 5;
+  localparam int COMPARE_STAGES = 4;
+  localparam int KEYS = 2 ** KEY_BITS;
 
   logic                                rst_n;
   logic                                started_q = 1'b0;
@@ -48,9 +51,16 @@ module brl_acl_move_formal
   logic        [    KEY_BITS-1:0]      open_key_q;
   logic        [    KEY_BITS-1:0]      watch_key_q;
   logic                                version_q;
-  logic        [             1:0]      live_q;
+  logic        [  KEYS-1:0][1:0]      live_q;
+  logic        [  KEYS-1:0]            staged_q;
   logic                                lookup_accept;
-  logic        [COMPARE_STAGES:1]      expect_q;
+  logic        [    KEY_BITS:0]        warm_done_q;
+  logic                                warm;
+  logic                                cmd_go;
+  acl_op_e                             cmd_op_go;
+  logic        [    KEY_BITS-1:0]      cmd_key_go;
+  logic                                lookup_go;
+  logic        [COMPARE_STAGES:0]      expect_q;
 
   // Reset in the first clock only
   always_ff @(posedge clk) started_q <= 1'b1;
@@ -65,18 +75,48 @@ module brl_acl_move_formal
   assign arb_probe_acl = aclupd_arb_acc;
   assign cmd_default_action = '0;
 
+  // Warm-up
+  // With WARM_ADDS set, we first add keys 0, 1, 2 and so on, each as soon as
+  // the engine takes it, with no lookups. The script simulates these adds, so
+  // the proof starts with the buckets filled.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      warm_done_q <= '0;
+    end else if (warm && aclupd_cmd_done_valid && cmd_aclupd_done_ready) begin
+      warm_done_q <= warm_done_q + 1'b1;
+    end
+  end
+
+  assign warm       = int'(warm_done_q) < WARM_ADDS;
+  assign cmd_go     = warm ? 1'b1 : cmd_offer;
+  assign cmd_op_go  = warm ? ACL_OP_ADD : cmd_op;
+  assign cmd_key_go = warm ? warm_done_q[KEY_BITS-1:0] : cmd_key;
+  assign lookup_go  = warm ? 1'b0 : lookup_offer;
+
   // Commands, one at a time, into tuple 0. Every rule matches on the
-  // destination port alone, and its rule index is its key.
-  assign cmd_aclupd_valid = cmd_offer & aclupd_init_done & ~cmd_open_q;
-  assign cmd_aclupd_done_ready = done_ready;
+  // destination port alone, and its rule index is its key. The key bits go to
+  // port bits 0, 1 and 5, because bit 0 moves neither home bucket, bit 1 moves
+  // the way-1 bucket only and bit 5 moves both. Low port bits alone would put
+  // every rule in the same way-0 bucket, and no cuckoo path would exist.
+  function automatic logic [15:0] key_port(input logic [KEY_BITS-1:0] key);
+    logic [15:0] port;
+    port = '0;
+    port[0] = key[0];
+    port[1] = key[1];
+    port[5] = key[2];
+    return port;
+  endfunction
+
+  assign cmd_aclupd_valid = cmd_go & aclupd_init_done & ~cmd_open_q;
+  assign cmd_aclupd_done_ready = warm | done_ready;
 
   always_comb begin
     cmd_aclupd_cmd                = '0;
-    cmd_aclupd_cmd.op             = cmd_op;
-    cmd_aclupd_cmd.key.dport      = 16'(cmd_key);
+    cmd_aclupd_cmd.op             = cmd_op_go;
+    cmd_aclupd_cmd.key.dport      = key_port(cmd_key_go);
     cmd_aclupd_cmd.mask.dport_len = 5'd16;
     cmd_aclupd_cmd.prio           = 16'd1;
-    cmd_aclupd_cmd.rule           = RULE_W'(cmd_key);
+    cmd_aclupd_cmd.rule           = RULE_W'(cmd_key_go);
     cmd_aclupd_cmd.action         = 4'd1;
   end
 
@@ -87,15 +127,16 @@ module brl_acl_move_formal
       cmd_open_q <= 1'b0;
     end else if (cmd_aclupd_valid && aclupd_cmd_ready) begin
       cmd_open_q <= 1'b1;
-      open_op_q  <= cmd_op;
-      open_key_q <= cmd_key;
+      open_op_q  <= cmd_op_go;
+      open_key_q <= cmd_key_go;
     end else if (aclupd_cmd_done_valid && cmd_aclupd_done_ready) begin
       cmd_open_q <= 1'b0;
     end
   end
 
-  // Lookups sample the active version at intake, as brl_key does
-  assign lookup_accept = lookup_offer & aclupd_init_done;
+  // Lookups sample the active version at intake, as brl_key does, or the
+  // inactive one, which shows staged rules before their commit
+  assign lookup_accept = lookup_go & aclupd_init_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -103,8 +144,8 @@ module brl_acl_move_formal
     end else begin
       key_probe_intake           <= '0;
       key_probe_intake.lookup    <= lookup_accept;
-      key_probe_intake.req.dport <= 16'(lookup_key);
-      key_probe_intake.version   <= aclupd_version;
+      key_probe_intake.req.dport <= key_port(lookup_key);
+      key_probe_intake.version   <= aclupd_version ^ lookup_inactive;
     end
   end
 
@@ -112,24 +153,47 @@ module brl_acl_move_formal
   always_ff @(posedge clk) watch_key_q <= watch_key;
   always_comb assume (!started_q || watch_key == watch_key_q);
 
-  // Reference liveness of the watched rule per version. A completed add or
-  // delete changes the inactive version. At a flip the new inactive version
-  // takes the active one, which cleanup copies before the next command.
+  // Reference liveness of every rule per version. A completed add or delete
+  // changes the inactive version. At a flip the new inactive version takes the
+  // active one, which cleanup copies before the next command. We keep every
+  // key rather than the watched one alone, so that the warm-up, which runs in
+  // simulation with the watched key unknown, leaves a known state.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live_q    <= '0;
       version_q <= 1'b0;
     end else begin
       version_q <= aclupd_version;
-      if (aclupd_version != version_q) begin
-        live_q[~aclupd_version] <= live_q[aclupd_version];
+      for (int key = 0; key < KEYS; key++) begin
+        if (aclupd_version != version_q) begin
+          live_q[key][~aclupd_version] <= live_q[key][aclupd_version];
+        end
+        if (aclupd_cmd_done_valid && cmd_aclupd_done_ready && int'(open_key_q) == key
+            && aclupd_cmd_done_status == STATUS_OK) begin
+          if (open_op_q == ACL_OP_ADD) begin
+            live_q[key][~aclupd_version] <= 1'b1;
+          end else if (open_op_q == ACL_OP_DEL) begin
+            live_q[key][~aclupd_version] <= 1'b0;
+          end
+        end
       end
-      if (aclupd_cmd_done_valid && cmd_aclupd_done_ready && open_key_q == watch_key
-          && aclupd_cmd_done_status == STATUS_OK) begin
-        if (open_op_q == ACL_OP_ADD) begin
-          live_q[~aclupd_version] <= 1'b1;
-        end else if (open_op_q == ACL_OP_DEL) begin
-          live_q[~aclupd_version] <= 1'b0;
+    end
+  end
+
+  // Staged: added to the inactive version since the last flip. Its inactive
+  // bit stays set until a delete of the same key is taken, and cleanup never
+  // touches it, so a lookup of the inactive version must find it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      staged_q <= '0;
+    end else begin
+      for (int key = 0; key < KEYS; key++) begin
+        if (aclupd_version != version_q || (cmd_aclupd_valid && aclupd_cmd_ready
+            && cmd_op_go == ACL_OP_DEL && int'(cmd_key_go) == key)) begin
+          staged_q[key] <= 1'b0;
+        end else if (aclupd_cmd_done_valid && cmd_open_q && open_op_q == ACL_OP_ADD
+            && int'(open_key_q) == key && aclupd_cmd_done_status == STATUS_OK) begin
+          staged_q[key] <= 1'b1;
         end
       end
     end
@@ -140,28 +204,37 @@ module brl_acl_move_formal
     if (!rst_n) begin
       expect_q <= '0;
     end else begin
-      expect_q[1] <= key_probe_intake.lookup && key_probe_intake.req.dport == 16'(watch_key)
-          && live_q[key_probe_intake.version];
-      for (int stage = 2; stage <= COMPARE_STAGES; stage++) expect_q[stage] <= expect_q[stage-1];
+      expect_q[0] <= lookup_accept && lookup_key == watch_key
+          && (lookup_inactive ? staged_q[watch_key] && aclupd_version == version_q
+                              : live_q[watch_key][aclupd_version]);
+      for (int stage = 1; stage <= COMPARE_STAGES; stage++) expect_q[stage] <= expect_q[stage-1];
     end
   end
 
-  // Reach: a checked lookup while the engine executes a cuckoo path. Yosys
-  // cannot name the engine's state constants from here, so we give their
-  // encodings (ST_EXEC and ST_EXEC_WAIT).
-  localparam logic [3:0] STATE_EXEC = 4'd11;
-  localparam logic [3:0] STATE_EXEC_WAIT = 4'd12;
+  // Reach: the watched rule is copied by a cuckoo move in the clock between
+  // the bank reads of two lookups, either of which is checked. A move step is
+  // the only write whose source is not the new entry.
+  logic watched_move;
+
+  always_comb begin
+    watched_move = 1'b0;
+    for (int way = 0; way < 2; way++) begin
+      if (arb_aclupd_grant[0][way] && aclupd_arb_acc[0][way].we && !u_upd.source_new_q
+          && aclupd_arb_acc[0][way].wdata[u_upd.write_slot_q].rule == RULE_W'(watch_key)) begin
+        watched_move = 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     if (rst_n) begin
-      cover (expect_q[COMPARE_STAGES] && (u_upd.state_q == STATE_EXEC
-          || u_upd.state_q == STATE_EXEC_WAIT));
+      cover (watched_move && (expect_q[0] || expect_q[2]));
     end
   end
 
   always_comb begin
     if (rst_n && expect_q[COMPARE_STAGES]) begin
-      assert (u_probe.hit_s5 && u_probe.best_s5.rule == RULE_W'(watch_key));
+      assert (u_probe.best_s4.hit && u_probe.best_s4.body.rule == RULE_W'(watch_key));
     end
   end
 
