@@ -561,8 +561,10 @@ Cover point                            Checker                Hit when
 Formal proofs
 -------------
 
-``make formal`` runs the SymbiYosys harnesses in ``dv/formal`` in parallel and
-fails when any proof fails, stays undecided or cannot start. A harness drives
+``make formal`` runs every task of the SymbiYosys harnesses in ``dv/formal`` as
+a job of its own, two at a time (``FORMAL_JOBS``), each within
+``FORMAL_TIMEOUT`` (600 s). It prints one line per task and fails when any task
+fails, stays undecided, times out or cannot start. A harness drives
 the unit's inputs freely, under only the assumptions given below, and states
 its property as immediate assertions, because Yosys takes no implications or
 sequences in a proof. The same property is written as concurrent SVA in a
@@ -578,9 +580,13 @@ mark is in exactly one of the intake register, the pipe stand-in, a head flop,
 the pair being read, a RAM pair or the lone entry of ``brl_key_fifo``). These
 helpers name internal signals and must follow a change to those queues.
 
-The proofs of the ACL moves and of the free lists use the formal size of
-``brl_pkg`` (``BRL_BUILD_FORMAL``: four tuples of two buckets per way, 64-word
-node banks, a 64-word result bank). The other proofs use the small build.
+The proofs of the ACL moves and of the free lists use the formal build of
+``brl_pkg`` (``BRL_BUILD_FORMAL``). It has four tuples of two buckets per way,
+two trie levels, pages of four granules, arrays of up to three node words or
+three result slots, and node and result banks of two pages each. Two levels
+give a lookup latency of 9 clocks and a quarantine (``QUARANTINE_CLOCKS``) of
+10 clocks, so a freed array comes back within a few dozen clocks. The other
+proofs use the small build.
 
 =====================  ====================================================  ==================  ==============================
 Proof                  Property                                              Engine              Depth
@@ -594,11 +600,12 @@ Proof                  Property                                              Eng
                        read in cycle s is granted within 33 + s clocks
 ``brl_cmd``            Every framed packet completes exactly once, in        abc pdr             unbounded
                        order
-``brl_acl_move``       A rule live in the version a lookup samples matches   smtbmc (bitwuzla)   bounded, see below
-                       that lookup, from its add to its delete, moves
-                       included
-``brl_free_list``      No granule handed out again is read by a lookup or    abc pdr             not closed, see below
-                       walk that was in flight when it was handed out
+``brl_acl_move``       A rule live in the version a lookup samples matches   smtbmc (bitwuzla)   bounded, 35 clocks after seven
+                       that lookup, from its add completing to its delete,                       warm-up adds
+                       moves included
+``brl_free_list``      No array that a lookup in flight can still read is    smtbmc (yices)      bounded, 22 clocks from the end
+                       set free in its page map or handed out again, and no                      of initialization, and 22
+                       array crosses a page                                                      clocks from the warm-up
 =====================  ====================================================  ==================  ==============================
 
 The ``brl_key`` harness replaces ``brl_lpm_pipe`` by a stand-in that returns
@@ -606,8 +613,92 @@ lookups in order after any number of clocks, which includes the fixed depth of
 the real pipe. The ``brl_cmd`` harness answers each engine's commands in the
 order it took them, after any number of clocks and with any status. The
 ``brl_slot_arb`` harness takes the bank use of the pipe from the stage plan of
-``brl_pkg``, where a lookup may leave any bank idle. It assumes that the
-allocator's bank client stays idle, because the allocator keeps its lists in
-its own RAM, and that a walk never reads a bank at which the route engine
-itself waits. The bound 33 + s is a bubble period, plus s clocks for the bubble
-to reach the bank, plus one for the bubble register.
+``brl_pkg``, where a lookup may leave any bank idle, and assumes that a walk
+never reads a bank at which the route engine itself waits. The bound 33 + s is
+a bubble period, plus s clocks for the bubble to reach the bank, plus one for
+the bubble register.
+
+Free lists
+~~~~~~~~~~
+
+The ``brl_free_list`` harness runs the real ``brl_alloc`` (with
+``brl_alloc_bank``, ``brl_alloc_run`` and its RAMs) against a stand-in for the
+route engine. The stand-in owns up to two arrays. It asks for any bank and
+size, and each array it gets is reserved, then linked by a commit, then
+unlinked by a later commit, and freed with quarantine from the clock after
+that commit on. An array that was never linked may be freed at once without
+quarantine. A commit is one parent word write and may link and unlink several
+arrays in one clock. A free of an unlinked array may ask for a reserve refill.
+
+A lookup enters in every clock except a commit clock, because the commit
+write holds the parent's slot. It holds every array that is linked when it
+enters, and it can read that array for ``STG_RES_ACC`` clocks, up to its
+result read. An array is guarded while it is reserved, linked or unlinked, and
+after its free for as long as a lookup holds it. The assertions say that no
+write of a page map sets a granule of a guarded array, that no allocation
+overlaps a guarded array, and that no allocation crosses a page.
+
+We check the property as a bounded proof from two starting points. An
+unbounded proof is out of reach at this size (abc pdr stayed undecided after
+several minutes), and the solver time of the bounded check grows by about half
+with every clock of depth beyond the first fifteen. Both tasks start from a
+state that Yosys simulates before the proof, because the initialization pass
+alone would use up the depth.
+
+- ``reset`` starts five clocks before the end of the initialization pass, with
+  every choice free, and runs 22 clocks.
+- ``warm`` first plays a fixed schedule in simulation. The stand-in reserves a
+  three-word array in bank 0, links it, lets two lookups take it, unlinks it
+  and frees it in the next clock, which is the tightest case for the
+  quarantine. The proof starts five clocks before that array leaves quarantine
+  and runs 22 clocks with every choice free.
+- ``reach`` is a cover on the warm start. It must find the freed array handed
+  out again, after its last lookup has left, within the same depth (it does so
+  at step 19). Without it, a passing ``warm`` task would not show that the
+  depth reaches a release.
+
+The route engine's half of the argument, that frees are sent only after the
+commit has been performed, is not proved. ``brl_lpm_upd_chk`` checks it in
+every simulation.
+
+ACL moves
+~~~~~~~~~
+
+The ``brl_acl_move`` harness runs the real ``brl_acl_upd`` and
+``brl_acl_probe``, with the bank slots granted as ``brl_slot_arb`` does. All
+commands go to tuple 0, one at a time. Every rule matches on the destination
+port alone, and its key is three bits wide, so eight rules compete for four
+buckets and the stash. The key bits sit at port bits 0, 1 and 5. Bit 0 moves
+neither home bucket, bit 1 moves only the way-1 bucket and bit 5 moves both,
+whereas with the three low port bits every rule has the same way-0 bucket and
+no cuckoo path exists. The solver picks adds, deletes and commits, when to
+take each completion, and a lookup in any clock. A lookup samples the active
+version, as ``brl_key`` does, or the inactive one, which shows staged rules
+before their commit. One key is watched for the whole trace.
+
+A lookup of the watched key must hit that rule on the probe's result port, in
+cycle ``STG_MERGE`` (7 in the formal build), in two cases:
+
+- it sampled the active version, and the rule is live there by the completions
+  and commits seen so far;
+- it sampled the inactive version, and an add of the rule has completed since
+  the last commit with no delete of it taken since.
+
+A displacement needs both home buckets of a key to be full, which takes
+several adds at about ten clocks each. So the script first simulates seven
+adds of keys 0 to 6 with no lookups, which leaves one bucket slot free, and
+the proof starts two clocks before the seventh add completes. From there a
+single further add can need a cuckoo path. The ``reach`` task is a cover on the same start. It
+must find the watched rule copied by a cuckoo move while a checked lookup
+reads the banks in the clock before or after the copy, within the depth (it
+does so at step 27). The harness finds moves at the bank ports: it follows the
+bucket slots that hold each rule, and a move is a granted write that puts a
+rule already added into a slot that did not hold it. Both harnesses read the
+RTL through the small build's file list.
+
+``brl_acl_move_chk`` keeps the property of active-version lookups as
+concurrent SVA on the top-level result, so every simulation checks it. The
+allocator side of the free-list property is concurrent SVA in
+``brl_alloc_chk`` (no granule released or handed out again before its
+quarantine ends) and ``brl_lpm_upd_chk`` (frees only after the commit), and
+``QUARANTINE_CLOCKS`` exceeds ``STG_RES_ACC`` by construction.

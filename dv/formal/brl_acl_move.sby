@@ -9,13 +9,16 @@ reach
 [options]
 bmc: mode bmc
 reach: mode cover
-depth 32
+vcd off
+depth 35
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -D BRL_BUILD_FORMAL -G WARM_ADDS=7 brl_pkg.sv brl_ram_1rw.sv brl_acl_probe.sv brl_acl_stash.sv brl_acl_clean.sv brl_acl_upd.sv brl_acl_move_formal.sv --top brl_acl_move_formal
+# The RTL comes from the small build's file list, so the proof follows
+# modules added to the ACL units
+read_slang -D BRL_BUILD_FORMAL -G WARM_ADDS=7 -f rtl/brl_small.f brl_acl_move_formal.sv --top brl_acl_move_formal
 prep -top brl_acl_move_formal
 # Reset, the initialization pass and the warm-up adds run in simulation, and
 # the proof starts from the state they leave, two clocks before the last
@@ -35,10 +38,5 @@ opt
 opt_clean
 
 [files]
-../../rtl/brl_pkg.sv
-../../rtl/brl_ram_1rw.sv
-../../rtl/brl_acl_probe.sv
-../../rtl/brl_acl_stash.sv
-../../rtl/brl_acl_clean.sv
-../../rtl/brl_acl_upd.sv
+../../rtl
 brl_acl_move_formal.sv

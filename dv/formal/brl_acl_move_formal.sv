@@ -16,7 +16,7 @@ module brl_acl_move_formal
     input logic    [KEY_BITS-1:0] watch_key
 );
 
-  localparam int COMPARE_STAGES = 4;
+  localparam int RESULT_STAGE = STG_MERGE;
   localparam int KEYS = 2 ** KEY_BITS;
 
   logic                                rst_n;
@@ -60,7 +60,7 @@ module brl_acl_move_formal
   acl_op_e                             cmd_op_go;
   logic        [    KEY_BITS-1:0]      cmd_key_go;
   logic                                lookup_go;
-  logic        [COMPARE_STAGES:0]      expect_q;
+  logic        [  RESULT_STAGE:0]      expect_q;
 
   // Reset in the first clock only
   always_ff @(posedge clk) started_q <= 1'b1;
@@ -207,21 +207,46 @@ module brl_acl_move_formal
       expect_q[0] <= lookup_accept && lookup_key == watch_key
           && (lookup_inactive ? staged_q[watch_key] && aclupd_version == version_q
                               : live_q[watch_key][aclupd_version]);
-      for (int stage = 1; stage <= COMPARE_STAGES; stage++) expect_q[stage] <= expect_q[stage-1];
+      for (int stage = 1; stage <= RESULT_STAGE; stage++) expect_q[stage] <= expect_q[stage-1];
     end
   end
 
   // Reach: the watched rule is copied by a cuckoo move in the clock between
-  // the bank reads of two lookups, either of which is checked. A move step is
-  // the only write whose source is not the new entry.
-  logic watched_move;
+  // the bank reads of two lookups, either of which is checked. We follow the
+  // bucket slots that hold each rule from the granted writes, and a move is a
+  // write that puts the watched rule, already added, into a new slot.
+  logic [KEYS-1:0][1:0][ACL_BUCKETS-1:0][ACL_ENTRIES-1:0] holds_q;
+  logic                                         watched_move;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      holds_q <= '0;
+    end else begin
+      for (int way = 0; way < 2; way++) begin
+        if (arb_aclupd_grant[0][way] && aclupd_arb_acc[0][way].we) begin
+          for (int key = 0; key < KEYS; key++) begin
+            for (int entry = 0; entry < ACL_ENTRIES; entry++) begin
+              holds_q[key][way][aclupd_arb_acc[0][way].addr][entry] <=
+                  aclupd_arb_acc[0][way].wdata[entry].live != '0
+                  && aclupd_arb_acc[0][way].wdata[entry].rule == RULE_W'(key);
+            end
+          end
+        end
+      end
+    end
+  end
 
   always_comb begin
     watched_move = 1'b0;
     for (int way = 0; way < 2; way++) begin
-      if (arb_aclupd_grant[0][way] && aclupd_arb_acc[0][way].we && !u_upd.source_new_q
-          && aclupd_arb_acc[0][way].wdata[u_upd.write_slot_q].rule == RULE_W'(watch_key)) begin
-        watched_move = 1'b1;
+      for (int entry = 0; entry < ACL_ENTRIES; entry++) begin
+        if (arb_aclupd_grant[0][way] && aclupd_arb_acc[0][way].we
+            && (staged_q[watch_key] || live_q[watch_key] != '0)
+            && aclupd_arb_acc[0][way].wdata[entry].live != '0
+            && aclupd_arb_acc[0][way].wdata[entry].rule == RULE_W'(watch_key)
+            && !holds_q[watch_key][way][aclupd_arb_acc[0][way].addr][entry]) begin
+          watched_move = 1'b1;
+        end
       end
     end
   end
@@ -233,8 +258,8 @@ module brl_acl_move_formal
   end
 
   always_comb begin
-    if (rst_n && expect_q[COMPARE_STAGES]) begin
-      assert (u_probe.best_s4.hit && u_probe.best_s4.body.rule == RULE_W'(watch_key));
+    if (rst_n && expect_q[RESULT_STAGE]) begin
+      assert (probe_pipe_result.acl_hit && probe_pipe_result.rule == RULE_W'(watch_key));
     end
   end
 

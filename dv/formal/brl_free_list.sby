@@ -20,13 +20,14 @@ reach: depth 22
 smtbmc yices
 
 [script]
-reset: read_slang -D BRL_BUILD_FORMAL brl_pkg.sv brl_ram_1rw.sv brl_fifo.sv brl_alloc_run.sv brl_alloc_bank.sv brl_alloc.sv brl_free_list_formal.sv --top brl_free_list_formal
-warm: read_slang -D BRL_BUILD_FORMAL -G WARM_CLOCKS=14 brl_pkg.sv brl_ram_1rw.sv brl_fifo.sv brl_alloc_run.sv brl_alloc_bank.sv brl_alloc.sv brl_free_list_formal.sv --top brl_free_list_formal
-reach: read_slang -D BRL_BUILD_FORMAL -G WARM_CLOCKS=14 brl_pkg.sv brl_ram_1rw.sv brl_fifo.sv brl_alloc_run.sv brl_alloc_bank.sv brl_alloc.sv brl_free_list_formal.sv --top brl_free_list_formal
+reset: read_slang -D BRL_BUILD_FORMAL -f rtl/brl_small.f brl_free_list_formal.sv --top brl_free_list_formal
+warm: read_slang -D BRL_BUILD_FORMAL -G WARM_CLOCKS=14 -f rtl/brl_small.f brl_free_list_formal.sv --top brl_free_list_formal
+reach: read_slang -D BRL_BUILD_FORMAL -G WARM_CLOCKS=14 -f rtl/brl_small.f brl_free_list_formal.sv --top brl_free_list_formal
 prep -top brl_free_list_formal
-# The initialization pass (12 clocks at this size) and the warm-up schedule
-# run in simulation, and the proof starts from the state they leave. Yosys
-# simulates no formal cells, so they are lowered first.
+# The RTL comes from the small build's file list. The initialization pass
+# (12 clocks at this size) and the warm-up schedule run in simulation, and the
+# proof starts from the state they leave. Yosys simulates no formal cells, so
+# they are lowered first.
 chformal -lower
 reset: sim -clock clk -zinit -n 8 -w
 warm: sim -clock clk -zinit -n 26 -w
@@ -34,10 +35,5 @@ reach: sim -clock clk -zinit -n 26 -w
 opt_clean
 
 [files]
-../../rtl/brl_pkg.sv
-../../rtl/brl_ram_1rw.sv
-../../rtl/brl_fifo.sv
-../../rtl/brl_alloc_run.sv
-../../rtl/brl_alloc_bank.sv
-../../rtl/brl_alloc.sv
+../../rtl
 brl_free_list_formal.sv
