@@ -1,8 +1,8 @@
-// Formal harness of brl_acl_upd and brl_acl_probe: a live rule matches at every clock
+// Formal harness proving that a live ACL rule matches at every clock, moves included
 module brl_acl_move_formal
   import brl_pkg::*;
 #(
-    parameter int KEY_BITS = 3,
+    parameter int KEY_BITS  = 3,
     parameter int WARM_ADDS = 0
 ) (
     input logic                   clk,
@@ -19,48 +19,48 @@ module brl_acl_move_formal
   localparam int RESULT_STAGE = STG_MERGE;
   localparam int KEYS = 2 ** KEY_BITS;
 
-  logic                                rst_n;
-  logic                                started_q = 1'b0;
+  logic                              rst_n;
+  logic                              started_q = 1'b0;
 
-  logic                                cmd_aclupd_valid;
-  acl_cmd_t                            cmd_aclupd_cmd;
-  logic                                aclupd_cmd_ready;
-  logic                                aclupd_cmd_done_valid;
-  status_e                             aclupd_cmd_done_status;
-  logic                                cmd_aclupd_done_ready;
-  logic        [  NUM_TUPLES-1:0][1:0] aclupd_arb_valid;
-  acl_acc_t    [  NUM_TUPLES-1:0][1:0] aclupd_arb_acc;
-  logic        [  NUM_TUPLES-1:0][1:0] arb_aclupd_grant;
-  acl_bucket_t [  NUM_TUPLES-1:0][1:0] probe_aclupd_rdata;
-  acl_mask_t   [  NUM_TUPLES-1:0]      aclupd_probe_mask;
-  acl_stash_t  [  NUM_TUPLES-1:0]      aclupd_probe_stash;
-  logic                                aclupd_version;
-  logic                                aclupd_init_done;
-  logic                                aclupd_busy;
-  logic                                aclupd_cleanup;
-  acl_stats_t                          aclupd_cmd_stats;
-  intake_t                             key_probe_intake;
-  logic        [    ACTION_W-1:0]      cmd_default_action;
-  logic                                probe_arb_acl_use;
-  logic        [  NUM_TUPLES-1:0][1:0] arb_probe_acl_valid;
-  acl_acc_t    [  NUM_TUPLES-1:0][1:0] arb_probe_acl;
-  acl_result_t                         probe_pipe_result;
+  logic                              cmd_aclupd_valid;
+  acl_cmd_t                          cmd_aclupd_cmd;
+  logic                              aclupd_cmd_ready;
+  logic                              aclupd_cmd_done_valid;
+  status_e                           aclupd_cmd_done_status;
+  logic                              cmd_aclupd_done_ready;
+  logic        [NUM_TUPLES-1:0][1:0] aclupd_arb_valid;
+  acl_acc_t    [NUM_TUPLES-1:0][1:0] aclupd_arb_acc;
+  logic        [NUM_TUPLES-1:0][1:0] arb_aclupd_grant;
+  acl_bucket_t [NUM_TUPLES-1:0][1:0] probe_aclupd_rdata;
+  acl_mask_t   [NUM_TUPLES-1:0]      aclupd_probe_mask;
+  acl_stash_t  [NUM_TUPLES-1:0]      aclupd_probe_stash;
+  logic                              aclupd_version;
+  logic                              aclupd_init_done;
+  logic                              aclupd_busy;
+  logic                              aclupd_cleanup;
+  acl_stats_t                        aclupd_cmd_stats;
+  intake_t                           key_probe_intake;
+  logic        [  ACTION_W-1:0]      cmd_default_action;
+  logic                              probe_arb_acl_use;
+  logic        [NUM_TUPLES-1:0][1:0] arb_probe_acl_valid;
+  acl_acc_t    [NUM_TUPLES-1:0][1:0] arb_probe_acl;
+  acl_result_t                       probe_pipe_result;
 
-  logic                                cmd_open_q;
-  acl_op_e                             open_op_q;
-  logic        [    KEY_BITS-1:0]      open_key_q;
-  logic        [    KEY_BITS-1:0]      watch_key_q;
-  logic                                version_q;
-  logic        [  KEYS-1:0][1:0]      live_q;
-  logic        [  KEYS-1:0]            staged_q;
-  logic                                lookup_accept;
-  logic        [    KEY_BITS:0]        warm_done_q;
-  logic                                warm;
-  logic                                cmd_go;
-  acl_op_e                             cmd_op_go;
-  logic        [    KEY_BITS-1:0]      cmd_key_go;
-  logic                                lookup_go;
-  logic        [  RESULT_STAGE:0]      expect_q;
+  logic                              cmd_open_q;
+  acl_op_e                           open_op_q;
+  logic        [  KEY_BITS-1:0]      open_key_q;
+  logic        [  KEY_BITS-1:0]      watch_key_q;
+  logic                              version_q;
+  logic        [      KEYS-1:0][1:0] live_q;
+  logic        [      KEYS-1:0]      staged_q;
+  logic                              lookup_accept;
+  logic        [    KEY_BITS:0]      warm_done_q;
+  logic                              warm;
+  logic                              cmd_go;
+  acl_op_e                           cmd_op_go;
+  logic        [  KEY_BITS-1:0]      cmd_key_go;
+  logic                              lookup_go;
+  logic        [RESULT_STAGE:0]      expect_q;
 
   // Reset in the first clock only
   always_ff @(posedge clk) started_q <= 1'b1;
@@ -216,7 +216,7 @@ module brl_acl_move_formal
   // bucket slots that hold each rule from the granted writes, and a move is a
   // write that puts the watched rule, already added, into a new slot.
   logic [KEYS-1:0][1:0][ACL_BUCKETS-1:0][ACL_ENTRIES-1:0] holds_q;
-  logic                                         watched_move;
+  logic                                                   watched_move;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

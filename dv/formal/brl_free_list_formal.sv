@@ -1,4 +1,4 @@
-// Formal harness of brl_alloc: no array that a lookup in flight can read is free or handed out
+// Formal harness proving that no array a lookup in flight can read is set free or handed out again
 module brl_free_list_formal
   import brl_pkg::*;
 #(
@@ -12,10 +12,10 @@ module brl_free_list_formal
     input logic [ALLOC_SIZE_W-1:0] request_size,
     input logic                    request_for_delete,
 
-    input logic [      ARRAYS-1:0] commit_offer,
-    input logic                    free_offer,
+    input logic [        ARRAYS-1:0] commit_offer,
+    input logic                      free_offer,
     input logic [$clog2(ARRAYS)-1:0] free_pick,
-    input logic                    free_refill
+    input logic                      free_refill
 );
 
   // A lookup reads a parent word in its first clock and can read an array that
@@ -32,55 +32,54 @@ module brl_free_list_formal
     ARRAY_FREED
   } array_state_e;
 
-  logic                                   rst_n;
-  logic                                   started_q = 1'b0;
+  logic                                               rst_n;
+  logic                                               started_q = 1'b0;
 
-  logic                                   lpmupd_alloc_req_valid;
-  alloc_req_t                             lpmupd_alloc_req;
-  logic                                   alloc_lpmupd_req_ready;
-  logic                                   alloc_lpmupd_rsp_valid;
-  alloc_rsp_t                             alloc_lpmupd_rsp;
-  logic                                   lpmupd_alloc_free_valid;
-  alloc_free_t                            lpmupd_alloc_free;
-  logic                                   alloc_lpmupd_free_ready;
-  alloc_free_words_t                      alloc_cmd_free_words;
-  alloc_class_t                           alloc_cmd_largest_class;
-  logic                                   alloc_busy;
+  logic                                               lpmupd_alloc_req_valid;
+  alloc_req_t                                         lpmupd_alloc_req;
+  logic                                               alloc_lpmupd_req_ready;
+  logic                                               alloc_lpmupd_rsp_valid;
+  alloc_rsp_t                                         alloc_lpmupd_rsp;
+  logic                                               lpmupd_alloc_free_valid;
+  alloc_free_t                                        lpmupd_alloc_free;
+  logic                                               alloc_lpmupd_free_ready;
+  alloc_free_words_t                                  alloc_cmd_free_words;
+  alloc_class_t                                       alloc_cmd_largest_class;
+  logic                                               alloc_busy;
 
-  logic                                   init_done;
-  logic                                   outstanding_q;
-  alloc_req_t                             asked_q;
-  array_state_e      [      ARRAYS-1:0]   state_q;
-  logic              [      ARRAYS-1:0]   quarantined_q;
-  logic              [      ARRAYS-1:0]   reused_q;
-  logic              [ALLOC_BANK_W-1:0]   bank_q          [ARRAYS];
-  logic              [ ALLOC_PTR_W-1:0]   ptr_q           [ARRAYS];
-  logic              [ALLOC_SIZE_W-1:0]   size_q          [ARRAYS];
-  logic              [      ARRAYS-1:0]   empty;
-  logic                                   has_empty;
-  logic              [      ARRAYS-1:0]   first_empty;
-  logic              [      ARRAYS-1:0]   commit;
-  logic                                   lookup_enter;
-  logic              [ READ_WINDOW-1:0][ARRAYS-1:0] hold_q;
-  logic              [      ARRAYS-1:0]   held;
-  logic              [      ARRAYS-1:0]   guarded;
-  logic                                   free_accept;
-  logic                                   handout;
-  logic              [      ARRAYS-1:0]   overlap;
-  logic              [      ARRAYS-1:0]   map_frees;
-  logic              [PAGE_GRANULES-1:0]  span_mask       [ARRAYS];
-  logic                                   init_seen_q;
-  logic              [              7:0]  warm_count_q;
-  logic                                   warm;
-  logic                                   request_go;
-  logic              [ALLOC_BANK_W-1:0]   request_bank_go;
-  logic              [ALLOC_SIZE_W-1:0]   request_size_go;
-  logic                                   request_for_delete_go;
-  logic              [      ARRAYS-1:0]   commit_go;
-  logic                                   free_go;
-  logic              [$clog2(ARRAYS)-1:0] free_pick_go;
-  logic                                   free_refill_go;
-  logic              [      ARRAYS-1:0]   freed_again;
+  logic                                               init_done;
+  logic                                               outstanding_q;
+  alloc_req_t                                         asked_q;
+  array_state_e      [        ARRAYS-1:0]             state_q;
+  logic              [        ARRAYS-1:0]             quarantined_q;
+  logic              [  ALLOC_BANK_W-1:0]             bank_q                  [ARRAYS];
+  logic              [   ALLOC_PTR_W-1:0]             ptr_q                   [ARRAYS];
+  logic              [  ALLOC_SIZE_W-1:0]             size_q                  [ARRAYS];
+  logic              [        ARRAYS-1:0]             empty;
+  logic                                               has_empty;
+  logic              [        ARRAYS-1:0]             first_empty;
+  logic              [        ARRAYS-1:0]             commit;
+  logic                                               lookup_enter;
+  logic              [   READ_WINDOW-1:0][ARRAYS-1:0] hold_q;
+  logic              [        ARRAYS-1:0]             held;
+  logic              [        ARRAYS-1:0]             guarded;
+  logic                                               free_accept;
+  logic                                               handout;
+  logic              [        ARRAYS-1:0]             overlap;
+  logic              [        ARRAYS-1:0]             map_frees;
+  logic              [ PAGE_GRANULES-1:0]             span_mask               [ARRAYS];
+  logic                                               init_seen_q;
+  logic              [               7:0]             warm_count_q;
+  logic                                               warm;
+  logic                                               request_go;
+  logic              [  ALLOC_BANK_W-1:0]             request_bank_go;
+  logic              [  ALLOC_SIZE_W-1:0]             request_size_go;
+  logic                                               request_for_delete_go;
+  logic              [        ARRAYS-1:0]             commit_go;
+  logic                                               free_go;
+  logic              [$clog2(ARRAYS)-1:0]             free_pick_go;
+  logic                                               free_refill_go;
+  logic              [        ARRAYS-1:0]             freed_again;
 
   // Reset in the first clock only. The script simulates the allocator's
   // initialization pass and starts the proof from the state after it.
@@ -261,10 +260,9 @@ module brl_free_list_formal
   end
 
   // Hand-outs and free-map writes that touch a tracked array
-  function automatic logic spans_meet(input logic [ALLOC_PTR_W-1:0] first_ptr,
-                                      input logic [ALLOC_SIZE_W-1:0] first_size,
-                                      input logic [ALLOC_PTR_W-1:0] second_ptr,
-                                      input logic [ALLOC_SIZE_W-1:0] second_size);
+  function automatic logic spans_meet(
+      input logic [ALLOC_PTR_W-1:0] first_ptr, input logic [ALLOC_SIZE_W-1:0] first_size,
+      input logic [ALLOC_PTR_W-1:0] second_ptr, input logic [ALLOC_SIZE_W-1:0] second_size);
     return END_W'(first_ptr) < END_W'(second_ptr) + END_W'(second_size)
         && END_W'(second_ptr) < END_W'(first_ptr) + END_W'(first_size);
   endfunction
@@ -282,12 +280,12 @@ module brl_free_list_formal
 
   always_comb begin
     for (int i = 0; i < ARRAYS; i++) begin
-      overlap[i] = handout && asked_q.bank == bank_q[i]
-          && spans_meet(alloc_lpmupd_rsp.ptr, asked_q.size, ptr_q[i], size_q[i]);
+      overlap[i] = handout && asked_q.bank == bank_q[i] &&
+          spans_meet(alloc_lpmupd_rsp.ptr, asked_q.size, ptr_q[i], size_q[i]);
       span_mask[i] = PAGE_GRANULES'((64'(1) << size_q[i]) - 1'b1) << ptr_q[i][OFFSET_W-1:0];
       map_frees[i] = u_alloc.map_en && u_alloc.map_we
-          && ALLOC_PTR_W'(u_alloc.map_addr) == first_page(bank_q[i]) + (ptr_q[i] >> OFFSET_W)
-          && (u_alloc.map_wdata.free_map & span_mask[i]) != '0;
+          && ALLOC_PTR_W'(u_alloc.map_addr) == first_page(bank_q[i]) + (ptr_q[i] >> OFFSET_W) &&
+          (u_alloc.map_wdata.free_map & span_mask[i]) != '0;
     end
   end
 
