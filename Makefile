@@ -75,7 +75,8 @@ elab:
 
 # SymbiYosys proofs at small sizes. Every task of a proof is one job, two at a
 # time, each under its own time limit. A task that fails, times out or cannot
-# start fails its proof and the target.
+# start fails its proof and the target. Each task gets its own prefix, because
+# sby keeps a status database per prefix that two tasks cannot share.
 FORMAL_PROOFS ?= brl_key brl_slot_arb brl_cmd brl_acl_move brl_free_list
 FORMAL_TIMEOUT ?= 600
 FORMAL_JOBS ?= 2
@@ -88,7 +89,7 @@ formal:
 	  if [ -z "$$tasks" ]; then echo "$$p"; else for t in $$tasks; do echo "$$p $$t"; done; fi; \
 	done | xargs -P $(FORMAL_JOBS) -L 1 sh -c \
 	  'name=$$0$${1:+_$$1}; start=$$(date +%s); \
-	   ( cd dv/formal && timeout $(FORMAL_TIMEOUT) sby -f -j 1 --prefix ../../build/formal/$$0 $$0.sby $$1 \
+	   ( cd dv/formal && timeout $(FORMAL_TIMEOUT) sby -f -j 1 --prefix ../../build/formal/$$name $$0.sby $$1 \
 	     >../../build/formal/$$name.log 2>&1 ); echo $$? >build/formal/$$name.rc; \
 	   echo $$(( $$(date +%s) - start )) >build/formal/$$name.time'
 	@fail=0; \

@@ -9,7 +9,7 @@ reach
 [options]
 bmc: mode bmc
 reach: mode cover
-vcd off
+reach: vcd off
 depth 35
 
 [engines]
