@@ -566,11 +566,12 @@ a job of its own, two at a time (``FORMAL_JOBS``), each within
 ``FORMAL_TIMEOUT`` (600 s). It prints one line per task and fails when any task
 fails, stays undecided, times out or cannot start. On a shared machine running
 other builds, ``make formal`` took 18 minutes, and its longest task (the bounded
-check of ``brl_acl_move``) 512 s. A harness drives
-the unit's inputs freely, under only the assumptions given below, and states
-its property as immediate assertions, because Yosys takes no implications or
-sequences in a proof. The same property is written as concurrent SVA in a
-bound checker, so every simulation checks it as well.
+check of ``brl_acl_move``) 512 s.
+
+A harness drives the unit's inputs freely, under only the assumptions given
+below, and states its property as immediate assertions, because Yosys takes no
+implications or sequences in a proof. The same property is written as
+concurrent SVA in a bound checker, so every simulation checks it as well.
 
 The ordering proofs follow one marked item. The solver may set bit 0 of the
 tag of any one lookup or command, and the harness counts the items that must
