@@ -565,8 +565,8 @@ Formal proofs
 a job of its own, two at a time (``FORMAL_JOBS``), each within
 ``FORMAL_TIMEOUT`` (600 s). It prints one line per task and fails when any task
 fails, stays undecided, times out or cannot start. On a shared machine running
-other builds, ``make formal`` took 18 minutes, and its longest task (the bounded
-check of ``brl_acl_move``) 512 s.
+other builds, ``make formal`` took 11 to 18 minutes in two full runs, and its
+longest task (the bounded check of ``brl_acl_move``) 362 to 512 s.
 
 A harness drives the unit's inputs freely, under only the assumptions given
 below, and states its property as immediate assertions, because Yosys takes no
