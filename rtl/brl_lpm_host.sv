@@ -273,6 +273,8 @@ module brl_lpm_host
       exec_q         <= '0;
       cand_q         <= '0;
       tries_q        <= '0;
+      match_q        <= '0;
+      free_q         <= '0;
     end else begin
       host_done <= 1'b0;
       if (req_grant) begin
