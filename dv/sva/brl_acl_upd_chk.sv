@@ -37,7 +37,7 @@ module brl_acl_upd_chk
 
   // Bank contents as written through the grants. The checker keeps its own
   // copy because the banks live in brl_acl_probe.
-  acl_bucket_t                                   shadow_q       [NUM_TUPLES][2][ACL_BUCKETS];
+  acl_bucket_t                                   shadow_q       [NUM_TUPLES][2] [ACL_BUCKETS];
   logic        [NUM_TUPLES-1:0][1:0]             read_return_q;
   logic        [NUM_TUPLES-1:0][1:0][ACL_AW-1:0] read_addr_q;
   logic        [   SINCE_W-1:0]                  since_flip_q;
@@ -54,6 +54,15 @@ module brl_acl_upd_chk
   logic        [   TALLY_W-1:0]                  clean_writes_q;
   logic                                          write_pending;
   logic                                          displacing;
+  acl_bucket_t                                   shadow_read    [NUM_TUPLES][2];
+
+  // Only the word read goes into the property, so the simulator samples one
+  // bucket per way instead of copying the whole shadow every clock.
+  for (genvar t = 0; t < NUM_TUPLES; t++) begin : g_shadow_read
+    for (genvar w = 0; w < 2; w++) begin : g_way
+      assign shadow_read[t][w] = shadow_q[t][w][read_addr_q[t][w]];
+    end
+  end
 
   default clocking @(posedge clk);
   endclocking
@@ -407,7 +416,7 @@ module brl_acl_upd_chk
 
       read_data_matches :
       assert property (read_return_q[tuple][way]
-          |-> probe_aclupd_rdata[tuple][way] == shadow_q[tuple][way][read_addr_q[tuple][way]]);
+          |-> probe_aclupd_rdata[tuple][way] == shadow_read[tuple][way]);
     end
   end
 
