@@ -10,14 +10,11 @@ module brl_tests;
   int seed;
   int local_errors;
   bit stream_stop;
-  bit lookup_busy;
-  bit command_busy;
-  int lookup_waiters;
-  int command_waiters;
   bit [15:0] directed_tag;
   bit test_selected;
   bit test_claimed;
   real cpu_start;
+  real wall_start;
 
   acl_key_t route_probes[$];
   int route_probe_len[$];
@@ -72,77 +69,180 @@ module brl_tests;
     return $urandom_range(31, 0);
   endfunction
 
-  // Bus wrappers
-  // A waiting caller is served before a background stream takes the port again. The streams
-  // release and retake a port in the same time step, so polling at the clock edge never wins.
-  task automatic take_command_port();
-    command_waiters++;
-    wait (!command_busy);
-    command_busy = 1'b1;
-    command_waiters--;
+  // Port servers
+  // One process per port calls the bus-functional model. A test call only queues its request
+  // and waits for its turn, so the model code is compiled once and not at every call site.
+  typedef struct packed {
+    bit [7:0]   opcode;
+    bit [11:0]  vrf;
+    bit         fam;
+    int         len;
+    bit [127:0] pfx;
+    bit [19:0]  nh;
+    int         tuple;
+    acl_key_t   key;
+    acl_mask_t  mask;
+    bit [15:0]  prio;
+    bit [15:0]  rule;
+    bit [3:0]   action;
+    int         beats;
+  } command_request_t;
+
+  typedef struct packed {
+    acl_key_t key;
+    int       tag;
+  } lookup_request_t;
+
+  command_request_t command_requests[$];
+  bit [127:0] raw_beats[$];
+  int commands_queued;
+  int commands_served;
+  lookup_request_t lookup_requests[$];
+  int lookups_queued;
+  int lookups_served;
+
+  task automatic command_server();
+    forever begin
+      command_request_t request;
+      bit [127:0] beats[$];
+      wait (command_requests.size() != 0);
+      request = command_requests[0];
+      case (request.opcode)
+        OP_ROUTE_ADD: begin
+          brl_tb.u_cmd.route_add(.vrf(request.vrf), .pfx(request.pfx), .len(request.len),
+                                 .nh(request.nh), .fam(request.fam));
+          add_route_probe(request.vrf, request.fam, request.pfx, request.len);
+        end
+        OP_ROUTE_DEL:
+        brl_tb.u_cmd.route_del(.vrf(request.vrf), .pfx(request.pfx), .len(request.len),
+                               .fam(request.fam));
+        OP_ACL_ADD: begin
+          brl_tb.u_cmd.acl_stage(.tuple(request.tuple), .key(request.key), .mask(request.mask),
+                                 .prio(request.prio), .rule(request.rule), .action(request.action));
+          acl_probes.push_back(request.key);
+        end
+        OP_ACL_DEL:
+        brl_tb.u_cmd.acl_stage_del(.tuple(request.tuple), .key(request.key), .mask(request.mask));
+        OP_ACL_COMMIT: brl_tb.u_cmd.acl_commit();
+        default: begin
+          repeat (request.beats) beats.push_back(raw_beats.pop_front());
+          brl_tb.u_cmd.send(beats);
+        end
+      endcase
+      void'(command_requests.pop_front());
+      commands_served++;
+    end
   endtask
 
-  task automatic take_lookup_port();
-    lookup_waiters++;
-    wait (!lookup_busy);
-    lookup_busy = 1'b1;
-    lookup_waiters--;
+  task automatic lookup_server();
+    forever begin
+      lookup_request_t request;
+      wait (lookup_requests.size() != 0);
+      request = lookup_requests[0];
+      brl_tb.u_lookup.lookup_key(request.key, request.tag);
+      void'(lookup_requests.pop_front());
+      lookups_served++;
+    end
+  endtask
+
+  task automatic queue_command(input command_request_t request);
+    int ticket;
+    command_requests.push_back(request);
+    commands_queued++;
+    ticket = commands_queued;
+    wait (commands_served >= ticket);
   endtask
 
   task automatic route_add(input bit [11:0] vrf, input bit [127:0] pfx, input int len,
                            input bit [19:0] nh, input bit fam = V4);
-    take_command_port();
-    brl_tb.u_cmd.route_add(.vrf(vrf), .pfx(pfx), .len(len), .nh(nh), .fam(fam));
-    command_busy = 1'b0;
-    add_route_probe(vrf, fam, pfx, len);
+    command_request_t request;
+    request = '0;
+    request.opcode = OP_ROUTE_ADD;
+    request.vrf = vrf;
+    request.pfx = pfx;
+    request.len = len;
+    request.nh = nh;
+    request.fam = fam;
+    queue_command(request);
   endtask
 
   task automatic route_del(input bit [11:0] vrf, input bit [127:0] pfx, input int len,
                            input bit fam = V4);
-    take_command_port();
-    brl_tb.u_cmd.route_del(.vrf(vrf), .pfx(pfx), .len(len), .fam(fam));
-    command_busy = 1'b0;
+    command_request_t request;
+    request = '0;
+    request.opcode = OP_ROUTE_DEL;
+    request.vrf = vrf;
+    request.pfx = pfx;
+    request.len = len;
+    request.fam = fam;
+    queue_command(request);
   endtask
 
   task automatic acl_stage(input int tuple, input acl_key_t key, input acl_mask_t mask,
                            input bit [15:0] prio, input bit [15:0] rule, input bit [3:0] action);
-    take_command_port();
-    brl_tb.u_cmd.acl_stage(.tuple(tuple), .key(key), .mask(mask), .prio(prio), .rule(rule),
-                           .action(action));
-    command_busy = 1'b0;
-    acl_probes.push_back(key);
+    command_request_t request;
+    request = '0;
+    request.opcode = OP_ACL_ADD;
+    request.tuple = tuple;
+    request.key = key;
+    request.mask = mask;
+    request.prio = prio;
+    request.rule = rule;
+    request.action = action;
+    queue_command(request);
   endtask
 
   task automatic acl_stage_del(input int tuple, input acl_key_t key, input acl_mask_t mask);
-    take_command_port();
-    brl_tb.u_cmd.acl_stage_del(.tuple(tuple), .key(key), .mask(mask));
-    command_busy = 1'b0;
+    command_request_t request;
+    request = '0;
+    request.opcode = OP_ACL_DEL;
+    request.tuple = tuple;
+    request.key = key;
+    request.mask = mask;
+    queue_command(request);
   endtask
 
   task automatic acl_commit();
-    take_command_port();
-    brl_tb.u_cmd.acl_commit();
-    command_busy = 1'b0;
+    command_request_t request;
+    request = '0;
+    request.opcode = OP_ACL_COMMIT;
+    queue_command(request);
   endtask
 
+  // Opcode zero in the request means the beats wait in raw_beats
   task automatic send_raw(input bit [127:0] beats[$]);
-    take_command_port();
-    brl_tb.u_cmd.send(beats);
-    command_busy = 1'b0;
+    command_request_t request;
+    request = '0;
+    request.beats = beats.size();
+    foreach (beats[i]) raw_beats.push_back(beats[i]);
+    queue_command(request);
+  endtask
+
+  task automatic lookup_key(input acl_key_t key, input int tag = -1);
+    lookup_request_t request;
+    int ticket;
+    request.key = key;
+    request.tag = tag;
+    lookup_requests.push_back(request);
+    lookups_queued++;
+    ticket = lookups_queued;
+    wait (lookups_served >= ticket);
   endtask
 
   task automatic lookup(input bit [11:0] vrf, input bit fam, input bit [127:0] dst,
                         input bit [127:0] src = '0, input bit [15:0] sport = '0,
                         input bit [15:0] dport = '0, input bit [7:0] proto = '0,
                         input bit [5:0] dscp = '0, input int tag = -1);
-    take_lookup_port();
-    brl_tb.u_lookup.lookup(.vrf(vrf), .fam(fam), .dst(dst), .src(src), .sport(sport), .dport(dport),
-                           .proto(proto), .dscp(dscp), .tag(tag));
-    lookup_busy = 1'b0;
-  endtask
-
-  task automatic lookup_key(input acl_key_t key, input int tag = -1);
-    lookup(key.vrf, key.fam, key.dst, key.src, key.sport, key.dport, key.proto, key.dscp, tag);
+    acl_key_t key;
+    key.vrf = vrf;
+    key.fam = fam;
+    key.dst = dst;
+    key.src = src;
+    key.sport = sport;
+    key.dport = dport;
+    key.proto = proto;
+    key.dscp = dscp;
+    lookup_key(key, tag);
   endtask
 
   function automatic void add_route_probe(bit [11:0] vrf, bit fam, bit [127:0] pfx, int len);
@@ -203,13 +303,14 @@ module brl_tests;
   endtask
 
   task automatic wait_commands();
-    while (brl_tb.u_sb.completed_seq != brl_tb.u_sb.accepted_seq || command_busy)
+    while (brl_tb.u_sb.completed_seq != brl_tb.u_sb.accepted_seq || command_requests.size() != 0)
       @(posedge brl_tb.clk);
   endtask
 
   task automatic drain();
     wait_commands();
-    while (lookup_busy || brl_tb.u_sb.waiting.size() != 0 || brl_tb.u_sb.checks.size() != 0)
+    while (lookup_requests.size() != 0 || brl_tb.u_sb.waiting.size() != 0 ||
+           brl_tb.u_sb.checks.size() != 0)
       @(posedge brl_tb.clk);
     repeat (4) @(posedge brl_tb.clk);
   endtask
@@ -278,7 +379,7 @@ module brl_tests;
     while (!stream_stop) begin
       int pick;
       acl_key_t key;
-      wait (lookup_waiters == 0 && !lookup_busy);
+      wait (lookup_requests.size() == 0);
       pick = $urandom_range(99);
       if (acl_probes.size() != 0 && (pick < 40 || route_probes.size() == 0)) begin
         key = acl_probes[$urandom_range(acl_probes.size()-1)];
@@ -320,8 +421,20 @@ module brl_tests;
     return (fields == 15) ? real'(user_ticks + system_ticks) / 100.0 : 0.0;
   endfunction
 
+  // Seconds since boot from the host, for the wall-clock time of the run
+  function automatic real wall_seconds();
+    int fd;
+    real uptime;
+    fd = $fopen("/proc/uptime", "r");
+    if (fd == 0) return 0.0;
+    if ($fscanf(fd, "%f", uptime) != 1) uptime = 0.0;
+    $fclose(fd);
+    return uptime;
+  endfunction
+
   task automatic finish();
     real cpu;
+    real wall;
     drain();
     $display("summary: %0d lookups, %0d results checked, %0d commands, %0d table full",
              brl_tb.u_sb.lookups_accepted, brl_tb.u_sb.results_checked, brl_tb.u_sb.completed_seq,
@@ -335,9 +448,11 @@ module brl_tests;
           brl_tb.u_sb.latency_max,
           brl_tb.u_sb.latency_samples
       );
-    cpu = cpu_seconds() - cpu_start;
-    $display("speed: %0d clocks in %.1f s of processor time, %0d clocks per second",
-             brl_tb.u_sb.cycle, cpu, (cpu > 0.0) ? longint'(real'(brl_tb.u_sb.cycle) / cpu) : 0);
+    cpu  = cpu_seconds() - cpu_start;
+    wall = wall_seconds() - wall_start;
+    $display(
+        "speed: %0d clocks in %.1f s of processor time and %.1f s of wall time, %0d clocks per second",
+        brl_tb.u_sb.cycle, cpu, wall, (cpu > 0.0) ? longint'(real'(brl_tb.u_sb.cycle) / cpu) : 0);
     if (brl_tb.u_sb.errors == 0) begin
       $display("TEST PASSED");
     end else begin
@@ -356,15 +471,20 @@ module brl_tests;
   initial begin
     local_errors = 0;
     stream_stop = 1'b0;
-    lookup_busy = 1'b0;
-    command_busy = 1'b0;
-    lookup_waiters = 0;
-    command_waiters = 0;
+    commands_queued = 0;
+    commands_served = 0;
+    lookups_queued = 0;
+    lookups_served = 0;
     directed_tag = '0;
     seed = 1;
     cpu_start = cpu_seconds();
+    wall_start = wall_seconds();
     void'($value$plusargs("SEED=%d", seed));
     process::self().srandom(seed);
+    fork
+      command_server();
+      lookup_server();
+    join_none
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "init_regs";
     $display("test %s seed %0d build %s", test_name, seed, LARGE_BUILD ? "large" : "small");
     test_selected = 1'b1;

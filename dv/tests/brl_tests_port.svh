@@ -328,7 +328,7 @@ task automatic update_stream();
   while (!stream_stop) begin
     acl_key_t key;
     int len;
-    wait (command_waiters == 0 && !command_busy);
+    wait (command_requests.size() == 0);
     key = random_v4_key();
     len = realistic_len(V4);
     if (routes.size() < 200 || $urandom_range(1) == 0) begin
