@@ -12,7 +12,7 @@ YOSYS ?= yosys
 
 # Verilator options shared by every simulation build; run_tests.sh compiles the C++
 SIM_FLAGS := --assert -Wall -Wno-fatal --x-assign unique --x-initial unique -O2 \
-	--output-split 20000
+	--output-split 20000 --output-split-cfuncs 2000
 
 # Top-level tests run by make test, and those outside CI
 TOP_TESTS ?= $(shell cat dv/tests/ci_tests.txt 2>/dev/null)
@@ -52,7 +52,7 @@ test-builds:
 
 # Long tests outside CI: figures and capacity on the large build, allocator wear on the small
 PERF_SMALL ?= route_flap rotated_fill route_churn perf_acl_load
-PERF_LARGE ?= cap_routes cap_v6_48 perf_route_mix cap_host perf_acl_load cap_acl
+PERF_LARGE ?= perf_route_mix perf_acl_load cap_acl cap_host cap_routes cap_v6_48
 
 perf:
 	@BUILD=large SEED=$(SEED) JOBS=$(JOBS) SIM_FLAGS="$(SIM_FLAGS)" UNIT_TESTS="" \
