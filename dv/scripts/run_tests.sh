@@ -22,15 +22,16 @@ is_known() {
 }
 
 record() {
-  local name=$1 log=$2
+  local name=$1 log=$2 took=""
+  [ -f "${log%.log}.seconds" ] && took=" $(cat "${log%.log}.seconds") s"
   if grep -q "^TEST PASSED" "$log" && ! grep -q "^TEST FAILED" "$log"; then
-    echo "PASS  $name"
+    echo "PASS  $name$took"
     pass=$((pass + 1))
   elif is_known "$name"; then
-    echo "KNOWN $name (known issue, see README)"
+    echo "KNOWN $name$took (known issue, see README)"
     known=$((known + 1))
   else
-    echo "FAIL  $name ($log)"
+    echo "FAIL  $name$took ($log)"
     fail=$((fail + 1))
     failed_names="$failed_names $name"
   fi
@@ -42,13 +43,15 @@ record() {
 build() {
   local dir=$1 top=$2 jobs=$3
   shift 3
-  rm -rf "$dir" "$dir.ok" "$dir.failed"
+  local start=$SECONDS
+  rm -rf "$dir" "$dir.ok" "$dir.failed" "$dir.seconds"
   mkdir -p "$dir"
   if verilator $SIM_FLAGS $DEFINES --main --exe --timing --top-module "$top" --Mdir "$dir" \
       -o "V$top" "$@" >"$dir.build.log" 2>&1 &&
     make -C "$dir" -f "V$top.mk" -j "$jobs" OPT_FAST="${OPT_FAST:--O2}" \
       OPT_SLOW="${OPT_SLOW:--O1}" OPT_GLOBAL="${OPT_GLOBAL:--O2}" "V$top" >>"$dir.build.log" 2>&1; then
     touch "$dir.ok"
+    echo $((SECONDS - start)) >"$dir.seconds"
     return
   fi
   touch "$dir.failed"
@@ -66,11 +69,12 @@ wait
 
 # Runs, several at once
 run_one() {
-  local bin=$1 log=$2
+  local bin=$1 log=$2 start=$SECONDS
   shift 2
   # A build with coverage writes its data next to the log
   timeout "${RUN_TIMEOUT:-900}" "$bin" $PLUSARGS "+verilator+coverage+file+${log%.log}.dat" "$@" \
     >"$log" 2>&1
+  echo $((SECONDS - start)) >"${log%.log}.seconds"
 }
 
 for unit in ${UNIT_TESTS:-}; do
@@ -92,6 +96,11 @@ for test in ${TOP_TESTS:-}; do
 done
 wait
 
+# Build times, then results with the wall time of each run
+[ -f "$OUT/tb.seconds" ] && echo "build: top-level testbench $(cat "$OUT/tb.seconds") s"
+for unit in ${UNIT_TESTS:-}; do
+  [ -f "$OUT/unit/$unit.seconds" ] && echo "build: unit_$unit $(cat "$OUT/unit/$unit.seconds") s"
+done
 for unit in ${UNIT_TESTS:-}; do
   record "unit_$unit" "$OUT/logs/unit_$unit.log"
 done
