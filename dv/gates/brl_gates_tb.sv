@@ -548,7 +548,8 @@ module brl_gates_tb;
     $display("gates: traffic check %s, %0d commands, %0d lookups, %0d errors",
              traffic_errors == 0 ? "passed" : "FAILED", commands_done, lookups_checked,
              traffic_errors);
-    $display(reset_errors == 0 && traffic_errors == 0 ? "TEST PASSED" : "TEST FAILED");
+    if (reset_errors == 0 && traffic_errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
     $finish;
   end
 
