@@ -505,18 +505,18 @@ Cover point                            Checker                Hit when
 ``cov_route_add_table_full``           ``brl_cmd_chk``        route add completes table full
 ``cov_route_add_duplicate``            ``brl_cmd_chk``        route add completes duplicate
 ``cov_route_add_invalid``              ``brl_cmd_chk``        route add completes invalid
-``cov_route_del_ok``                   ``brl_cmd_chk``        route delete completes ok
-``cov_route_del_not_found``            ``brl_cmd_chk``        route delete completes not found
-``cov_route_del_invalid``              ``brl_cmd_chk``        route delete completes invalid
+``cov_route_delete_ok``                ``brl_cmd_chk``        route delete completes ok
+``cov_route_delete_not_found``         ``brl_cmd_chk``        route delete completes not found
+``cov_route_delete_invalid``           ``brl_cmd_chk``        route delete completes invalid
 ``cov_acl_add_ok``                     ``brl_cmd_chk``        ACL stage add completes ok
 ``cov_acl_add_table_full``             ``brl_cmd_chk``        ACL stage add completes table full
 ``cov_acl_add_duplicate``              ``brl_cmd_chk``        ACL stage add completes duplicate
 ``cov_acl_add_invalid``                ``brl_cmd_chk``        ACL stage add completes invalid
-``cov_acl_del_ok``                     ``brl_cmd_chk``        ACL stage delete completes ok
-``cov_acl_del_not_found``              ``brl_cmd_chk``        ACL stage delete completes not found
-``cov_acl_del_invalid``                ``brl_cmd_chk``        ACL stage delete completes invalid
-``cov_acl_commit_ok``                  ``brl_cmd_chk``        ACL commit completes ok
-``cov_acl_commit_invalid``             ``brl_cmd_chk``        ACL commit completes invalid (extra beats)
+``cov_acl_delete_ok``                  ``brl_cmd_chk``        ACL stage delete completes ok
+``cov_acl_delete_not_found``           ``brl_cmd_chk``        ACL stage delete completes not found
+``cov_acl_delete_invalid``             ``brl_cmd_chk``        ACL stage delete completes invalid
+``cov_commit_ok``                      ``brl_cmd_chk``        ACL commit completes ok
+``cov_commit_invalid``                 ``brl_cmd_chk``        ACL commit completes invalid (extra beats)
 ``cov_len_0``                          ``brl_lpm_upd_chk``    a route command of length 0 completes
 ``cov_len_1_to_4``                     ``brl_lpm_upd_chk``    a route command of length 1 to 4 completes
 ``cov_len_level_boundary``             ``brl_lpm_upd_chk``    a route command of length 8, 12, ... 60 (last
@@ -553,9 +553,14 @@ Cover point                            Checker                Hit when
 ``cov_forced_bubble``                  ``brl_slot_arb_chk``   the arbiter forces an intake bubble
 ``cov_result_fifo_full_backpressure``  ``brl_key_chk``        the result FIFO is full with ``res_ready`` low
 ``cov_reset_mid_traffic``              ``brl_key_chk``        reset is asserted with lookups in flight
+``cov_key_fifo_pairs``                 ``brl_key_fifo_chk``   four or more entry pairs wait in the RAM part of
+                                                              the result FIFO
+``cov_key_fifo_full``                  ``brl_key_fifo_chk``   the result FIFO is full
 ``cov_host_hit_v6``                    ``brl_lpm_pipe_chk``   an IPv6 lookup hits a host route
 ``cov_walk_host``                      ``brl_lpm_pipe_chk``   a walk of length 128 reads both host buckets
 ``cov_res_lane_3``                     ``brl_lpm_pipe_chk``   a best match sits in lane 3 of its result word
+``cov_live_rule_checked``              ``brl_acl_move_chk``   a lookup is checked against the one watched rule
+                                                              while that rule is live in its version
 =====================================  =====================  ==============================================
 
 Formal proofs

@@ -32,6 +32,8 @@ fi
 
 python3 - "$out/merged.dat" dv/coverage_waivers.txt doc/design.rst <<'EOF'
 import collections
+import glob
+import os
 import re
 import sys
 
@@ -123,18 +125,39 @@ for path, text, uses in waivers:
         print(f"coverage: waiver '{text}' matches no coverage point of {path}")
         failed = True
 
-# Cover points of the test plan
-plan = re.findall(r"``(cov_\w+)``\s+``(brl_\w+_chk)``", open(plan_file).read())
-if not plan:
-    print(f"coverage: no cover points found in the test plan of {plan_file}")
+# Cover points: every named cover property of the checkers, each also in the test plan
+declared = []
+for checker_file in sorted(glob.glob("dv/sva/*_chk.sv")):
+    checker = os.path.basename(checker_file)[:-3]
+    body = re.sub(r"//[^\n]*", "", open(checker_file).read())
+    for match in re.finditer(r"(?:(\w+)\s*:\s*)?cover\s+property\b", body):
+        if match.group(1) is None:
+            print(f"coverage: {checker_file} has a cover property without a name")
+            failed = True
+        else:
+            declared.append((match.group(1), checker))
+plan = set(re.findall(r"``(cov_\w+)``\s+``(brl_\w+_chk)``", open(plan_file).read()))
+if not declared:
+    print("coverage: no cover points found in dv/sva")
     failed = True
+for name, checker in sorted(plan - set(declared)):
+    print(f"coverage: test plan point {name} ({checker}) has no cover property")
+    failed = True
+for name, checker in declared:
+    if (name, checker) not in plan:
+        print(f"coverage: cover point {name} ({checker}) is not in the test plan")
+        failed = True
+
 never = []
-for name, checker in plan:
+print()
+print(f"{'cover point':40} {'checker':22} {'hits':>8}")
+for name, checker in declared:
     hits = sum(count for (kind, _, _, _, comment, page), count in points.items()
                if kind == "user" and comment == name and page.split("/")[-1].startswith(checker))
+    print(f"{name:40} {checker:22} {hits:>8}")
     if hits == 0:
         never.append(f"{name} ({checker})")
-print(f"cover points: {len(plan) - len(never)} of {len(plan)} hit")
+print(f"cover points: {len(declared) - len(never)} of {len(declared)} hit")
 for name in never:
     print(f"coverage: cover point {name} never hit")
 failed |= bool(never)
