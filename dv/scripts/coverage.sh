@@ -73,9 +73,26 @@ def source_line(path, line):
     lines = sources[path]
     return lines[line - 1] if 0 < line <= len(lines) else ""
 
+# A waiver that names a function header covers the whole function
+spans_of_waiver = {}
+def function_span(path, text):
+    if (path, text) not in spans_of_waiver:
+        source_line(path, 1)
+        lines = sources[path]
+        span = range(0)
+        for start, code in enumerate(lines, 1):
+            if text in code and "function" in code:
+                end = next((number for number in range(start, len(lines) + 1)
+                            if "endfunction" in lines[number - 1]), start)
+                span = range(start, end + 1)
+                break
+        spans_of_waiver[(path, text)] = span
+    return spans_of_waiver[(path, text)]
+
 def waived(path, line):
     for waiver in waivers:
-        if waiver[0] == path and waiver[1] in source_line(path, line):
+        if waiver[0] == path and (waiver[1] in source_line(path, line)
+                                  or line in function_span(path, waiver[1])):
             waiver[2] += 1
             return True
     return False
