@@ -429,33 +429,42 @@ at most 4,096 bits are flops; larger ones tile the platform's SRAM macros when
 Physical plan
 -------------
 
-The small build comes to about 190,000 cells from ``make synth BUILD=small``,
-and a flow run here needs about 18 GB to place and route 60,000 cells, so the
-whole small build would need about 54 GB. We therefore lay out each unit of
-the small build alone. ``make pnr BUILD=small`` runs the stock OpenROAD flow on
-ASAP7 for every unit below, two at a time, and ``UNIT=brl_key`` picks one. The
-whole small build is synthesized and timed by ``make synth BUILD=small`` and
-its netlist runs the gate-level test, but it is not placed and routed. The
-large build goes through ``make synth BUILD=large`` only.
+We lay out the small build one unit at a time. ``make pnr BUILD=small`` runs
+the stock OpenROAD flow on ASAP7 for every unit in the table below, two at a
+time, smallest first, and ``UNIT=brl_key`` picks one unit (``PNR_JOBS=1`` runs
+one at a time). Every run takes ``syn/config.mk`` and ``syn/constraint.sdc``
+unchanged, with the unit as the top module. A unit contains its own RAMs and
+nothing of its neighbours, which it sees only as ports. The large build goes
+through ``make synth BUILD=large`` only.
 
-Every run takes ``syn/config.mk`` and ``syn/constraint.sdc`` unchanged, with
-the unit as the top module. A unit contains its own RAMs and nothing of its
-neighbours, which it sees only as ports.
+The whole small build is not placed and routed. ``make synth BUILD=small``
+gives 241,991 cells and 143 SRAM macros on the current RTL, against a budget of
+about 190,000 cells. A flow run here needs about 18 GB for 60,000 cells, so the
+whole build would need about 73 GB (57 GB at the budget), where the machine has
+23 GB. The whole small build is still synthesized and timed by
+``make synth BUILD=small``, and its netlist runs the gate-level test
+(``make gates``).
 
-=================  ==========================================================
-Run                Contents
-=================  ==========================================================
-``brl_key``        intake, credit counter, result FIFO (flops)
-``brl_slot_arb``   per-bank arbitration, forced bubble
-``brl_cmd``        command framing and decode, queues, completion merge,
-                   registers
-``brl_alloc``      page descriptors and list heads in their own RAM
-``brl_lpm_upd``    route engine and host-route engine
-``brl_lpm_pipe``   root table, node banks L0 to L15, result bank lanes, host
-                   ways, level logic
-``brl_acl_upd``    ACL engine, stashes, written-bucket list
-``brl_acl_probe``  ACL banks of every tuple, hashes, compares, priority tree
-=================  ==========================================================
+==================  ======  ==============================================  ===================================
+Run                 Macros  Macro shapes                                    Contents
+==================  ======  ==============================================  ===================================
+``brl_slot_arb``    0                                                       per-bank arbitration, forced bubble
+``brl_key``         1       one 256x256                                     intake, credit counter, result FIFO
+``brl_cmd``         0                                                       command framing and decode, queues,
+                                                                            completion merge, registers
+``brl_alloc``       9       three 2048x39, six 256x32                       page maps, list links and heads,
+                                                                            delete reserve
+``brl_lpm_upd``     0                                                       route engine, host-route engine
+``brl_lpm_pipe``    84      54 2048x39, 24 256x256, four 256x128,           root table, node banks L0 to L15,
+                            two 256x64                                      result bank lanes, host ways
+``brl_acl_upd``     1       one 2048x39                                     ACL engine, stashes, written-bucket
+                                                                            list
+``brl_acl_probe``   48      48 256x256                                      ACL banks of every tuple, hashes,
+                                                                            compares, priority tree
+==================  ======  ==============================================  ===================================
+
+The macro counts are those that ``brl_ram_1rw`` picks for the small build. An
+array of at most 4,096 bits stays in flops and is not counted.
 
 The floorplan is set by utilization, with 40% of the core for cells and
 macros, a placement density of 0.60 and a halo of 2 um around every macro.
@@ -474,9 +483,13 @@ input comes from a flop on that tree. The slow corner (WC) sets the setup
 figures and both corners are checked for hold. A unit laid out alone meets
 these budgets on its own, which does not show that two neighbours meet one
 clock together, so paths between units are covered by the timing of the whole
-small build in ``make synth``. ``syn/signoff.sh`` prints one line per unit from
-the flow's reports and fails a unit with a missing report, a negative slack at
-either corner, a router DRC violation or an unrouted net.
+small build in ``make synth``.
+
+A unit passes when every net is routed, the router reports no DRC violation
+and no setup or hold slack is negative at either corner. ``syn/signoff.sh``
+prints one line per unit from the flow's reports (cells, macros, area, worst
+setup and hold slack at WC and BC, DRC count) and fails a unit with a missing
+report or figure.
 
 Test plan
 ---------
@@ -489,10 +502,16 @@ and every cover point below is hit at least once. A test that fails or writes
 no coverage data fails the target too. Every exclusion from the line and branch
 figures is listed in ``dv/coverage_waivers.txt`` with its reason, and we
 exclude only code that no legal input can reach (the default arm of a case
-that already lists every state, for example).
+that already lists every state, for example) or that never runs in simulation.
+A waiver gives a piece of the excluded source line, or a function header to
+exclude the whole function. The constant functions that build the hash
+matrices and pick the macro shapes are excluded this way, because they run
+only at elaboration.
 
-The cover points are ``cover property`` statements in the checker named beside
-each one, and the script finds them by that name. A command cover point is hit
+The cover points are the named ``cover property`` statements of the checkers
+in ``dv/sva``. The script prints every one of them with its hit count. A cover
+point missing from the table below, a row without its cover property and an
+unnamed cover property each fail the target. A command cover point is hit
 when a completion of that opcode and status is transferred. The interface
 specification rules some pairs out (a delete or a commit never returns table
 full, an add never returns not found, and only adds return duplicate), and
