@@ -52,9 +52,9 @@ Cycle  ACL path
 1      both banks of every tuple accessed
 2      bucket entries compared on the bank outputs and stash entries on the
        flops of ``brl_acl_upd``, the live bit of the lookup's version ANDed into
-       each match, and match, priority, rule and action of every entry
+       each match, and match, priority, rule and action of one hit per tuple
        registered
-3      one match per tuple, best of each group of four tuples registered
+3      best of each group of four tuples registered
 4      best of the groups, delay line loaded
 35     ACL result merged by ``brl_lpm_pipe`` (``probe_pipe_result``)
 =====  ==========================================================================
@@ -273,8 +273,10 @@ in a clock of its choosing between two lookups, and ``brl_key`` samples it.
 
 The probe keeps no copy of a bucket or of the stash. It compares the four
 bucket entries of a tuple on the outputs of its two banks and the four stash
-entries on the engine's flops, all in cycle 2, and registers only the match,
-priority, rule and action of each of them. A lookup matches an entry only if
+entries on the engine's flops, all in cycle 2. Inside a tuple only identical
+copies of one rule can hit, so the hits are ORed together in the same clock,
+and only the tuple's match, priority, rule and action are registered. This
+keeps 36 flops per tuple instead of 36 per entry. A lookup matches an entry only if
 the entry's live bit for the lookup's version is set, and that bit is tested in
 the same clock. A rule staged in the inactive version therefore never matches
 before its commit.
@@ -297,31 +299,41 @@ any hit. Across tuples the larger priority wins and a tie goes to the lower
 tuple index. Groups of four tuples are reduced in cycle 3 and the groups in
 cycle 4, and a delay line carries the result to cycle 35.
 
-The engine runs one stage command at a time and has one port per way. Each
-port holds one request (address, write flag, tuple) until its grant, and
-registers the bucket it reads in the clock after the grant. That register is
-the only copy of a bucket in the engine. One tuple mux per way feeds it, and
-every consumer (the duplicate compare, the path search, the writes and the
-cleanup) works from the register. A write is always formed from the bucket
-read back just before it, with one entry replaced or some live bits changed,
-so the write data is logic on the register and not a second register. Both
-stay unchanged until the grant.
+The engine runs one stage command at a time and has one port per way (in
+``brl_acl_port``). Each port holds one request (address, write flag, tuple)
+until its grant, and registers the bucket it reads in the clock after the
+grant. That register is the only copy of a bucket in the engine. One tuple mux
+per way, an AND-OR on a one-hot tuple select, feeds it, and every consumer
+(the duplicate compare, the path search, the writes and the cleanup) works
+from the register. A write is always formed from the bucket read back just
+before it, with one entry replaced or some live bits changed, so the write
+data is logic on the register and not a second register. Both stay unchanged
+until the grant. The engine drives one access per way (``aclupd_arb_acc``)
+with a valid bit per tuple, and ``brl_top`` copies the access to every tuple's
+bank. A copy on the unit's own outputs would cost one buffer cell per bit in
+synthesis, about 10,000 cells in the small build.
+
+The stash of each tuple is a ring of four entries that moves on by one entry
+in every clock. The engine looks only at the entry at the head of its tuple's
+ring, and can rewrite that entry as it wraps to the tail. The probe compares
+every stash entry wherever it sits, so lookups never see the turning. We
+chose the ring because it saves the enable mux of every stash flop (only the
+tail of a ring has a second input), and the engine needs one compare and one
+tuple mux of one entry instead of four. The price is dynamic power in a tuple
+whose stash holds rules, because its flops toggle wherever neighbouring
+entries differ. An empty stash holds zeros and does not toggle.
 
 An add masks its key on acceptance. In the next clock the two hash units
-give the home buckets and both reads are issued. While they are out, the
-tuple's stash turns once as a ring. In each clock the entry at its head is
-compared with the key and the ring moves on by one entry, so after four
-clocks every entry has been compared and the ring is back where it started.
-The probe compares every stash entry wherever it sits, so the turning is
-never seen by a lookup, and the engine needs one compare and one tuple mux
-of one entry instead of four. When both buckets are back, a match live in
-the inactive version in a bucket or the stash answers duplicate. Otherwise
-the rule is written into a free slot, in the bucket with more free slots.
-A delete clears the inactive live bit of the matching entry in its bucket,
-or turns the stash until the entry is at the head and clears it there. A stage command completes in the clock after its last write
-is granted, and the grant is the clock in which the write is performed, so
-an acl_commit queued behind it never flips the version over a write that is
-still waiting for a slot.
+give the home buckets and both reads are issued. In the four clocks after
+that, every entry of the tuple's stash passes the head and is compared with
+the key. When both buckets are back, a match live in the inactive version in
+a bucket or the stash answers duplicate. Otherwise the rule is written into a
+free slot, in the bucket with more free slots. A delete clears the inactive
+live bit of the matching entry in its bucket, or waits until the entry comes
+to the head of the stash and clears the bit as it wraps. A stage command
+completes in the clock after its last write is granted, and the grant is the
+clock in which the write is performed, so an acl_commit queued behind it never
+flips the version over a write that is still waiting for a slot.
 
 When both home buckets are full, we search a cuckoo path. It starts in a
 random home bucket (node 0) and evicts a random slot. The hash unit of the
@@ -331,8 +343,8 @@ path in that way, nor the other home bucket. If it is, the other slot gets
 one try, and after that the search gives up. The search stops at the first
 node with a free slot, or gives up when node 8 is full, which bounds a path
 at 8 moves. The path is kept as one address and one slot per node and
-nothing else. A search that gives up changes nothing in the banks. The stash
-then turns until a free entry is at its head and takes the rule there, or the
+nothing else. A search that gives up changes nothing in the banks. The rule
+then replaces the first free stash entry that comes to the head, or the
 answer is table full when the scan found no free entry.
 
 The path is executed from the free end back. Step j re-reads node j and node
@@ -367,8 +379,8 @@ Because the banks and the stash are sampled in different clocks, the engine
 must keep one rule: the old copy of a moved entry, in a bucket or in the stash,
 is cleared no earlier than the clock in which its new copy is performed. A bank
 write is performed in the clock in which the arbiter presents it to the bank. A
-stash write is performed in the clock in which its flop enable is asserted, and
-the flop shows the new value from the next clock.
+stash write is performed in the clock in which the engine drives it into the
+tail of the ring, and the flops show the new value from the next clock.
 
 Take a bank write performed in clock c and a stash write in clock d, and a
 lookup that accesses the banks in clock t. No lookup accesses the banks in
@@ -386,12 +398,12 @@ bucket to bucket          second write after the first        both copies are re
 ========================  ==================================  =============================================
 
 For example, the engine writes rule R into a bucket in clock 100 and clears
-its stash entry with the enable asserted in clock 100. A lookup that reads the
-banks in clock 99 compares the stash as it stands in clock 100, which still
-holds R, and a lookup that reads them in clock 101 finds R in the bucket. Had
-the engine cleared the stash in clock 99, the lookup that read the banks in
-clock 99 would have found R in neither place. The probe's unit test breaks
-the rule by one clock in both directions to pin down the sampling clock.
+its stash entry in clock 100. A lookup that reads the banks in clock 99
+compares the stash as it stands in clock 100, which still holds R, and a
+lookup that reads them in clock 101 finds R in the bucket. Had the engine
+cleared the stash in clock 99, the lookup that read the banks in clock 99
+would have found R in neither place. The probe's unit test breaks the rule by
+one clock in both directions to pin down the sampling clock.
 
 At the edges of the stash offset, a bucket to stash move with the stash
 write in d = t shows that lookup both copies, because the bucket clear cannot

@@ -1,9 +1,9 @@
 // ACL classification path. Every lookup masks its key with each tuple's mask,
 // hashes it to one bucket per way and reads both ways of every tuple in cycle 1.
 // In cycle 2 we compare the bucket entries straight off the bank outputs and the
-// stash entries from the update engine's flops, and keep only each entry's match,
-// priority, rule and action. Two clocks of priority reduction and a delay line
-// bring the answer to the merge stage.
+// stash entries from the update engine's flops, and register only each tuple's
+// match, priority, rule and action. Two clocks of priority reduction and a delay
+// line bring the answer to the merge stage.
 module brl_acl_probe
   import brl_pkg::*;
 (
@@ -95,18 +95,6 @@ module brl_acl_probe
     return care;
   endfunction
 
-  // Only copies of one rule can match inside a tuple, so any hit will do
-  function automatic match_t first_hit(input options_t options);
-    match_t level[2*TUPLE_OPTIONS-1];
-    for (int option = 0; option < TUPLE_OPTIONS; option++) begin
-      level[TUPLE_OPTIONS-1+option] = options[option];
-    end
-    for (int node = TUPLE_OPTIONS - 2; node >= 0; node--) begin
-      level[node] = level[2*node+1].hit ? level[2*node+1] : level[2*node+2];
-    end
-    return level[0];
-  endfunction
-
   // Every pair is compared at once, and the lower tuple wins a tie. The pair
   // order is a total order, so exactly one hit wins when there is any.
   function automatic match_t best_of_group(input group_t group);
@@ -155,10 +143,10 @@ module brl_acl_probe
   options_t [  NUM_TUPLES-1:0]                                entry_match_s2;
   logic     [  NUM_TUPLES-1:0][TUPLE_OPTIONS-1:0]             entry_key_equal_s2;
   logic     [  NUM_TUPLES-1:0][TUPLE_OPTIONS-1:0][       1:0] entry_live_s2;
+  match_t   [  NUM_TUPLES-1:0]                                tuple_best_s2;
 
-  logic     [  NUM_TUPLES-1:0][TUPLE_OPTIONS-1:0]             entry_hit_s3;
-  body_t    [  NUM_TUPLES-1:0][TUPLE_OPTIONS-1:0]             entry_body_s3;
-  options_t [  NUM_TUPLES-1:0]                                entry_match_s3;
+  logic     [  NUM_TUPLES-1:0]                                tuple_hit_s3;
+  body_t    [  NUM_TUPLES-1:0]                                tuple_body_s3;
   match_t   [  NUM_TUPLES-1:0]                                tuple_best_s3;
   match_t   [      GROUPS-1:0]                                group_best_s3;
 
@@ -271,37 +259,43 @@ module brl_acl_probe
           };
     end
 
-    // Cycle 3: one match per tuple
-    assign tuple_best_s3[tuple] = first_hit(entry_match_s3[tuple]);
   end
 
-  // Per entry matches
+  // One match per tuple
+  // Only copies of one rule can hit inside a tuple, and they are identical,
+  // so an OR of the hits gives the match without a priority chain.
+  always_comb begin
+    tuple_best_s2 = '0;
+    for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
+      for (int option = 0; option < TUPLE_OPTIONS; option++) begin
+        tuple_best_s2[tuple].hit |= entry_match_s2[tuple][option].hit;
+        tuple_best_s2[tuple].body |= entry_match_s2[tuple][option].body & {$bits(
+            body_t
+        ) {entry_match_s2[tuple][option].hit}};
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      entry_hit_s3 <= '0;
+      tuple_hit_s3 <= '0;
     end else begin
       for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
-        for (int option = 0; option < TUPLE_OPTIONS; option++) begin
-          entry_hit_s3[tuple][option] <= entry_match_s2[tuple][option].hit;
-        end
+        tuple_hit_s3[tuple] <= tuple_best_s2[tuple].hit;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
-      for (int option = 0; option < TUPLE_OPTIONS; option++) begin
-        entry_body_s3[tuple][option] <= entry_match_s2[tuple][option].body;
-      end
+      tuple_body_s3[tuple] <= tuple_best_s2[tuple].body;
     end
   end
 
   always_comb begin
     for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
-      for (int option = 0; option < TUPLE_OPTIONS; option++) begin
-        entry_match_s3[tuple][option].hit  = entry_hit_s3[tuple][option];
-        entry_match_s3[tuple][option].body = entry_body_s3[tuple][option];
-      end
+      tuple_best_s3[tuple].hit  = tuple_hit_s3[tuple];
+      tuple_best_s3[tuple].body = tuple_body_s3[tuple];
     end
   end
 

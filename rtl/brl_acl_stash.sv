@@ -1,7 +1,7 @@
 // ACL stash flops of every tuple. Each tuple's four entries form a ring that
-// the engine can rotate by one entry per clock, and the engine compares and
-// writes only the entry at the head of the ring. The probe compares every
-// entry wherever it sits, so a rotation never hides a rule from a lookup.
+// moves on by one entry in every clock, and the engine compares the entry at
+// the head and may rewrite it as it wraps to the tail. The probe compares every
+// entry wherever it sits, so the turning never hides a rule from a lookup.
 module brl_acl_stash
   import brl_pkg::*;
 #(
@@ -19,7 +19,6 @@ module brl_acl_stash
     output logic stash_upd_free,
     output logic stash_upd_active,
 
-    input logic                upd_stash_rotate,
     input logic                upd_stash_add,
     input logic                upd_stash_delete,
     input logic [  PRIO_W-1:0] upd_stash_prio,
@@ -45,6 +44,7 @@ module brl_acl_stash
   stash_body_t [NUM_TUPLES-1:0][STASH_ENTRIES-1:0]      body_q;
   logic        [           1:0]                         inactive_live;
   logic        [           1:0]                         head_live;
+  acl_key_t                                             head_key;
 
   assign inactive_live = upd_stash_version ? 2'b01 : 2'b10;
 
@@ -63,11 +63,20 @@ module brl_acl_stash
     end
   end
 
-  // Head of the command's tuple
-  assign head_live = live_q[upd_stash_tuple][HEAD];
-  assign stash_upd_match  = (head_live & inactive_live) != 2'b00
-                          && body_q[upd_stash_tuple][HEAD].key == upd_stash_key;
-  assign stash_upd_free = head_live == 2'b00;
+  // Head of the command's tuple, picked by an AND-OR on a one-hot select
+  always_comb begin
+    head_live = '0;
+    head_key  = '0;
+    for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
+      logic chosen;
+      chosen = TUPLE_IDX_W'(tuple) == upd_stash_tuple;
+      head_live |= live_q[tuple][HEAD] & {2{chosen}};
+      head_key |= body_q[tuple][HEAD].key & {$bits(acl_key_t) {chosen}};
+    end
+  end
+
+  assign stash_upd_match  = (head_live & inactive_live) != 2'b00 && head_key == upd_stash_key;
+  assign stash_upd_free   = head_live == 2'b00;
   assign stash_upd_active = head_live[upd_stash_version];
 
   // Entries dead in the new active version
@@ -88,38 +97,45 @@ module brl_acl_stash
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live_q <= '0;
-    end else if (upd_stash_clean) begin
+    end else begin
       for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
         for (int entry = 0; entry < STASH_ENTRIES; entry++) begin
-          live_q[tuple][entry][!upd_stash_version] <= live_q[tuple][entry][upd_stash_version];
+          logic [1:0] live;
+          live = live_q[tuple][(entry+1)%STASH_ENTRIES];
+          if (upd_stash_clean) begin
+            live[!upd_stash_version] = live[upd_stash_version];
+          end
+          if (entry == TAIL && TUPLE_IDX_W'(tuple) == upd_stash_tuple) begin
+            if (upd_stash_add) begin
+              live = inactive_live;
+            end else if (upd_stash_delete) begin
+              live = live & ~inactive_live;
+            end
+          end
+          live_q[tuple][entry] <= live;
         end
       end
-    end else if (upd_stash_rotate) begin
-      for (int entry = 0; entry < TAIL; entry++) begin
-        live_q[upd_stash_tuple][entry] <= live_q[upd_stash_tuple][entry+1];
-      end
-      live_q[upd_stash_tuple][TAIL] <= live_q[upd_stash_tuple][HEAD];
-    end else if (upd_stash_add) begin
-      live_q[upd_stash_tuple][HEAD] <= inactive_live;
-    end else if (upd_stash_delete) begin
-      live_q[upd_stash_tuple][HEAD] <= head_live & ~inactive_live;
     end
   end
 
   // Rule bodies
+  // The ring turns in every clock, so these flops need no enable. Only the
+  // tail of the command's tuple can take a new rule instead of the head.
   always_ff @(posedge clk) begin
-    if (upd_stash_rotate) begin
+    for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
       for (int entry = 0; entry < TAIL; entry++) begin
-        body_q[upd_stash_tuple][entry] <= body_q[upd_stash_tuple][entry+1];
+        body_q[tuple][entry] <= body_q[tuple][entry+1];
       end
-      body_q[upd_stash_tuple][TAIL] <= body_q[upd_stash_tuple][HEAD];
-    end else if (upd_stash_add) begin
-      body_q[upd_stash_tuple][HEAD] <= '{
-          key: upd_stash_key,
-          prio: upd_stash_prio,
-          rule: upd_stash_rule,
-          action: upd_stash_action
-      };
+      if (upd_stash_add && TUPLE_IDX_W'(tuple) == upd_stash_tuple) begin
+        body_q[tuple][TAIL] <= '{
+            key: upd_stash_key,
+            prio: upd_stash_prio,
+            rule: upd_stash_rule,
+            action: upd_stash_action
+        };
+      end else begin
+        body_q[tuple][TAIL] <= body_q[tuple][HEAD];
+      end
     end
   end
 

@@ -19,7 +19,7 @@ module brl_acl_upd
     input  logic    cmd_aclupd_done_ready,
 
     output logic        [NUM_TUPLES-1:0][1:0] aclupd_arb_valid,
-    output acl_acc_t    [NUM_TUPLES-1:0][1:0] aclupd_arb_acc,
+    output acl_acc_t    [           1:0]      aclupd_arb_acc,
     input  logic        [NUM_TUPLES-1:0][1:0] arb_aclupd_grant,
     input  acl_bucket_t [NUM_TUPLES-1:0][1:0] probe_aclupd_rdata,
 
@@ -96,7 +96,6 @@ module brl_acl_upd
   logic                                             stash_room_q;
   logic        [     SCAN_W-1:0]                    scan_step_q;
   logic                                             scan_done;
-  logic                                             stash_rotate;
 
   // Cuckoo path
   logic        [     NODE_W-1:0]                    path_len_q;
@@ -110,14 +109,13 @@ module brl_acl_upd
   logic        [     NODE_W-1:0]                    exec_index_q;
 
   // Way ports
-  logic        [ NUM_TUPLES-1:0][              1:0] port_valid_q;
-  logic        [            1:0]                    port_write_q;
-  logic        [            1:0][       ACL_AW-1:0] port_addr_q;
-  logic        [            1:0][  TUPLE_IDX_W-1:0] port_tuple_q;
-  logic        [            1:0]                    port_return_q;
-  logic        [            1:0]                    port_land_q;
-  acl_bucket_t [            1:0]                    port_bucket_q;
-  acl_bucket_t [            1:0]                    port_wdata;
+  logic        [            1:0]                    port_write;
+  logic        [            1:0][       ACL_AW-1:0] port_addr;
+  logic        [            1:0][  TUPLE_IDX_W-1:0] port_tuple;
+  logic                                             replacing;
+  logic                                             deleting;
+  logic        [            1:0]                    port_land;
+  acl_bucket_t [            1:0]                    port_bucket;
   logic        [            1:0]                    port_grant;
   logic        [            1:0]                    port_issue;
   logic        [            1:0]                    port_issue_write;
@@ -186,23 +184,12 @@ module brl_acl_upd
   assign aclupd_cmd_ready = state_q == ST_IDLE && !done_valid_q && !clean_busy;
   assign aclupd_cmd_done_valid = done_valid_q;
   assign aclupd_cmd_done_status = done_status_q;
-  assign aclupd_arb_valid = port_valid_q;
   assign aclupd_probe_mask = mask_q;
   assign aclupd_version = version_q;
   assign aclupd_init_done = init_done_q;
   assign aclupd_busy = (state_q != ST_IDLE && state_q != ST_INIT) || done_valid_q || clean_busy;
   assign aclupd_cleanup = clean_busy;
   assign aclupd_cmd_stats = '{entries_v0: version_count_q[0], entries_v1: version_count_q[1]};
-
-  for (genvar tuple_index = 0; tuple_index < NUM_TUPLES; tuple_index++) begin : g_acc
-    for (genvar way = 0; way < 2; way++) begin : g_way
-      assign aclupd_arb_acc[tuple_index][way] = '{
-              we: port_write_q[way],
-              addr: port_addr_q[way],
-              wdata: port_wdata[way]
-          };
-    end
-  end
 
   assign cmd_accept = cmd_aclupd_valid && aclupd_cmd_ready;
   assign tuple = cmd_q.tuple[TUPLE_IDX_W-1:0];
@@ -219,28 +206,6 @@ module brl_acl_upd
   end
 
   // Way ports
-  // Each port serves one tuple at a time. During initialization every bank
-  // of both ways writes the same address.
-  always_comb begin
-    for (int way = 0; way < 2; way++) begin
-      port_grant[way] = 1'b0;
-      for (int tuple_index = 0; tuple_index < NUM_TUPLES; tuple_index++) begin
-        port_grant[way] |= arb_aclupd_grant[tuple_index][way] & port_valid_q[tuple_index][way];
-      end
-    end
-  end
-
-  always_comb begin
-    init_all_granted = 1'b1;
-    for (int tuple_index = 0; tuple_index < NUM_TUPLES; tuple_index++) begin
-      for (int way = 0; way < 2; way++) begin
-        if (port_valid_q[tuple_index][way] && !arb_aclupd_grant[tuple_index][way]) begin
-          init_all_granted = 1'b0;
-        end
-      end
-    end
-  end
-
   assign init_next_addr = init_first_q ? '0 : init_addr_q + 1'b1;
   assign init_load = state_q == ST_INIT
                    && (init_first_q || (init_all_granted && init_addr_q != ACL_AW'(ACL_BUCKETS - 1)));
@@ -256,80 +221,45 @@ module brl_acl_upd
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      port_valid_q  <= '0;
-      port_write_q  <= '0;
-      port_addr_q   <= '0;
-      port_tuple_q  <= '0;
-      port_return_q <= '0;
-      port_land_q   <= '0;
-    end else begin
-      for (int way = 0; way < 2; way++) begin
-        for (int tuple_index = 0; tuple_index < NUM_TUPLES; tuple_index++) begin
-          if (init_load) begin
-            port_valid_q[tuple_index][way] <= 1'b1;
-          end else if (port_issue[way]) begin
-            port_valid_q[tuple_index][way] <= TUPLE_IDX_W'(tuple_index) == port_issue_tuple[way];
-          end else if (arb_aclupd_grant[tuple_index][way]) begin
-            port_valid_q[tuple_index][way] <= 1'b0;
-          end
-        end
-        if (init_load) begin
-          port_write_q[way] <= 1'b1;
-          port_addr_q[way]  <= init_next_addr;
-        end else if (port_issue[way]) begin
-          port_write_q[way] <= port_issue_write[way];
-          port_addr_q[way]  <= port_issue_addr[way];
-          port_tuple_q[way] <= port_issue_tuple[way];
-        end
-        port_return_q[way] <= port_grant[way] && !port_write_q[way];
-        port_land_q[way]   <= port_return_q[way];
-      end
-    end
-  end
+  assign replacing = state_q == ST_WRITE && cmd_q.op == ACL_OP_ADD || state_q == ST_EXEC_WRITE;
+  assign deleting  = state_q == ST_WRITE && cmd_q.op == ACL_OP_DEL;
 
-  // Read data
-  // One tuple mux per way feeds every consumer. The register is reset, so the
-  // initialization writes, which take their data from it, write zeros.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      port_bucket_q <= '0;
-    end else begin
-      for (int way = 0; way < 2; way++) begin
-        if (port_return_q[way]) begin
-          port_bucket_q[way] <= probe_aclupd_rdata[port_tuple_q[way]][way];
-        end
-      end
-    end
-  end
-
-  // Write data
-  // A write is formed from the bucket read back just before it, and both
-  // stay unchanged until the grant.
-  always_comb begin
-    for (int way = 0; way < 2; way++) begin
-      acl_entry_t source;
-      source = source_new_q ? new_entry : port_bucket_q[1-way][source_slot_q];
-      port_wdata[way] = port_bucket_q[way];
-      if (clean_busy) begin
-        for (int entry = 0; entry < ACL_ENTRIES; entry++) begin
-          port_wdata[way][entry].live[!version_q] = port_bucket_q[way][entry].live[version_q];
-        end
-      end else if (state_q == ST_WRITE && cmd_q.op == ACL_OP_DEL) begin
-        port_wdata[way][write_slot_q].live = port_bucket_q[way][write_slot_q].live & ~inactive_live;
-      end else if (state_q == ST_WRITE || state_q == ST_EXEC_WRITE) begin
-        port_wdata[way][write_slot_q] = source;
-      end
-    end
-  end
+  brl_acl_port u_port (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .upd_port_init_load  (init_load),
+      .upd_port_init_addr  (init_next_addr),
+      .upd_port_issue      (port_issue),
+      .upd_port_issue_write(port_issue_write),
+      .upd_port_issue_addr (port_issue_addr),
+      .upd_port_issue_tuple(port_issue_tuple),
+      .upd_port_version    (version_q),
+      .upd_port_clean      (clean_busy),
+      .upd_port_replace    (replacing),
+      .upd_port_delete     (deleting),
+      .upd_port_slot       (write_slot_q),
+      .upd_port_source_new (source_new_q),
+      .upd_port_source_slot(source_slot_q),
+      .upd_port_new_entry  (new_entry),
+      .port_upd_grant      (port_grant),
+      .port_upd_all_granted(init_all_granted),
+      .port_upd_land       (port_land),
+      .port_upd_write      (port_write),
+      .port_upd_addr       (port_addr),
+      .port_upd_tuple      (port_tuple),
+      .port_upd_bucket     (port_bucket),
+      .aclupd_arb_valid    (aclupd_arb_valid),
+      .aclupd_arb_acc      (aclupd_arb_acc),
+      .arb_aclupd_grant    (arb_aclupd_grant),
+      .probe_aclupd_rdata  (probe_aclupd_rdata)
+  );
 
   // Hash units
   // Each way's unit gives the home bucket of the command key in decode, and
   // afterwards the alternate bucket of the victim held in the other way.
   always_comb begin
     for (int way = 0; way < 2; way++) begin
-      hash_key[way]  = state_q == ST_DECODE ? cmd_q.key : port_bucket_q[1-way][victim_slot_q].key;
+      hash_key[way]  = state_q == ST_DECODE ? cmd_q.key : port_bucket[1-way][victim_slot_q].key;
       hash_addr[way] = acl_hash(hash_key[way], 1'(way));
     end
   end
@@ -338,10 +268,10 @@ module brl_acl_upd
   always_comb begin
     for (int way = 0; way < 2; way++) begin
       for (int entry = 0; entry < ACL_ENTRIES; entry++) begin
-        entry_match[way][entry] = (port_bucket_q[way][entry].live & inactive_live) != 2'b00
-                                && port_bucket_q[way][entry].key == cmd_q.key;
+        entry_match[way][entry] = (port_bucket[way][entry].live & inactive_live) != 2'b00
+                                && port_bucket[way][entry].key == cmd_q.key;
       end
-      entry_free[way] = free_slots(port_bucket_q[way]);
+      entry_free[way] = free_slots(port_bucket[way]);
     end
   end
 
@@ -370,8 +300,8 @@ module brl_acl_upd
       end
     end
     search_stash = path_len_q == NODE_W'(MOVE_BOUND) || (next_visited && retry_q);
-    search_free  = free_slots(port_bucket_q[node_way_q]) != '0;
-    search_slot  = port_bucket_q[node_way_q][0].live != 2'b00;
+    search_free  = free_slots(port_bucket[node_way_q]) != '0;
+    search_slot  = port_bucket[node_way_q][0].live != 2'b00;
   end
 
   // Path execution
@@ -380,14 +310,14 @@ module brl_acl_upd
   // of a moved entry is never cleared before its new copy exists.
   assign exec_way = start_way_q ^ exec_index_q[0];
   assign exec_prior = exec_index_q - 1'b1;
-  assign landed = landed_q | port_land_q;
+  assign landed = landed_q | port_land;
   assign reads_landed = (landed & wanted_q) == wanted_q;
 
   // Command sequence
   always_comb begin
     cmd_issue       = '0;
     cmd_issue_write = '0;
-    cmd_issue_addr  = port_addr_q;
+    cmd_issue_addr  = port_addr;
     finish          = 1'b0;
     finish_status   = STATUS_OK;
     entry_added     = 1'b0;
@@ -395,7 +325,6 @@ module brl_acl_upd
     entry_freed     = 1'b0;
     stash_add       = 1'b0;
     stash_delete    = 1'b0;
-    stash_rotate    = 1'b0;
     clean_start     = 1'b0;
 
     unique case (state_q)
@@ -452,7 +381,7 @@ module brl_acl_upd
         end
       end
       ST_SEARCH: begin
-        if (port_land_q[node_way_q] && search_free) begin
+        if (port_land[node_way_q] && search_free) begin
           cmd_issue[node_way_q]       = 1'b1;
           cmd_issue[!node_way_q]      = 1'b1;
           cmd_issue_addr[!node_way_q] = path_addr_q[path_len_q-1'b1];
@@ -487,16 +416,10 @@ module brl_acl_upd
           entry_freed   = cmd_q.op == ACL_OP_DEL && !stash_active;
           stash_add     = cmd_q.op == ACL_OP_ADD;
           stash_delete  = cmd_q.op == ACL_OP_DEL;
-        end else begin
-          stash_rotate = 1'b1;
         end
       end
       default: ;
     endcase
-
-    if (!scan_done) begin
-      stash_rotate = 1'b1;
-    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -563,7 +486,7 @@ module brl_acl_upd
         ST_PLACE: begin
           write_way_q   <= cmd_q.op == ACL_OP_DEL ? delete_way : place_way;
           write_slot_q  <= cmd_q.op == ACL_OP_DEL ? delete_slot : place_slot;
-          write_frees_q <= !port_bucket_q[delete_way][delete_slot].live[version_q];
+          write_frees_q <= !port_bucket[delete_way][delete_slot].live[version_q];
           source_new_q  <= 1'b1;
           path_len_q    <= '0;
           start_way_q   <= start_way;
@@ -600,7 +523,7 @@ module brl_acl_upd
           end
         end
         ST_SEARCH: begin
-          if (port_land_q[node_way_q]) begin
+          if (port_land[node_way_q]) begin
             victim_slot_q <= lfsr_q[1];
             retry_q       <= 1'b0;
             if (search_free) begin
@@ -645,9 +568,9 @@ module brl_acl_upd
   end
 
   // Stash scan
-  // While the home buckets are read, the tuple's stash ring turns once, so
-  // that every entry passes the head, where it is compared with the key. The
-  // ring ends as it started.
+  // The stash ring turns in every clock, so in the four clocks after decode
+  // every entry of the tuple passes the head, where it is compared with the
+  // key, while the home buckets are read.
   assign scan_done = scan_step_q == SCAN_W'(STASH_ENTRIES);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -677,14 +600,14 @@ module brl_acl_upd
   // Path nodes
   always_ff @(posedge clk) begin
     if (state_q == ST_PLACE) begin
-      path_addr_q[0] <= port_addr_q[start_way];
-      other_addr_q   <= port_addr_q[!start_way];
+      path_addr_q[0] <= port_addr[start_way];
+      other_addr_q   <= port_addr[!start_way];
     end
     if (state_q == ST_CHOOSE && !search_stash && !next_visited) begin
       path_slot_q[path_len_q]      <= victim_slot_q;
       path_addr_q[path_len_q+1'b1] <= next_addr;
     end
-    if (state_q == ST_SEARCH && port_land_q[node_way_q] && search_free) begin
+    if (state_q == ST_SEARCH && port_land[node_way_q] && search_free) begin
       path_slot_q[path_len_q] <= search_slot;
     end
   end
@@ -743,7 +666,6 @@ module brl_acl_upd
       .stash_upd_match   (stash_match),
       .stash_upd_free    (stash_free),
       .stash_upd_active  (stash_active),
-      .upd_stash_rotate  (stash_rotate),
       .upd_stash_add     (stash_add),
       .upd_stash_delete  (stash_delete),
       .upd_stash_prio    (cmd_q.prio),
@@ -756,8 +678,8 @@ module brl_acl_upd
 
   // Cleanup
   // Every stage write is recorded in the clock it is performed.
-  assign record_way = port_grant[1] && port_write_q[1];
-  assign record_valid = (port_grant[0] && port_write_q[0] || record_way) && init_done_q && !clean_busy;
+  assign record_way = port_grant[1] && port_write[1];
+  assign record_valid = (port_grant[0] && port_write[0] || record_way) && init_done_q && !clean_busy;
 
   brl_acl_clean #(
       .LIST_DEPTH(LIST_DEPTH)
@@ -768,16 +690,16 @@ module brl_acl_upd
       .upd_clean_version     (!version_q),
       .upd_clean_record_valid(record_valid),
       .upd_clean_record_way  (record_way),
-      .upd_clean_record_tuple(port_tuple_q[record_way]),
-      .upd_clean_record_addr (port_addr_q[record_way]),
+      .upd_clean_record_tuple(port_tuple[record_way]),
+      .upd_clean_record_addr (port_addr[record_way]),
       .clean_upd_issue       (clean_issue),
       .clean_upd_issue_write (clean_issue_write),
       .clean_upd_issue_way   (clean_issue_way),
       .clean_upd_issue_tuple (clean_issue_tuple),
       .clean_upd_issue_addr  (clean_issue_addr),
       .upd_clean_grant       (port_grant),
-      .upd_clean_land        (port_land_q),
-      .upd_clean_bucket      (port_bucket_q),
+      .upd_clean_land        (port_land),
+      .upd_clean_bucket      (port_bucket),
       .clean_upd_stash       (clean_stash),
       .clean_upd_free_valid  (clean_free_valid),
       .clean_upd_free_tuple  (clean_free_tuple),

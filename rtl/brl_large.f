@@ -18,6 +18,7 @@ rtl/brl_alloc_run.sv
 rtl/brl_alloc_bank.sv
 rtl/brl_alloc.sv
 rtl/brl_acl_stash.sv
+rtl/brl_acl_port.sv
 rtl/brl_acl_clean.sv
 rtl/brl_acl_upd.sv
 rtl/brl_cmd.sv

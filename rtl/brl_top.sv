@@ -110,8 +110,10 @@ module brl_top
   logic              [ HOST_WAYS-1:0]      arb_lpmupd_host_grant;
 
   // ACL engine bank requests
+  // The engine drives one access per way and we copy it to every tuple here,
+  // because each duplicated output bit of a kept unit costs a buffer cell.
   logic              [NUM_TUPLES-1:0][1:0] aclupd_arb_valid;
-  acl_acc_t          [NUM_TUPLES-1:0][1:0] aclupd_arb_acc;
+  acl_acc_t          [           1:0]      aclupd_arb_acc;
   logic              [NUM_TUPLES-1:0][1:0] arb_aclupd_grant;
 
   // Granted update accesses
@@ -320,7 +322,7 @@ module brl_top
       .lpmupd_arb_host      (lpmupd_arb_host),
       .arb_lpmupd_host_grant(arb_lpmupd_host_grant),
       .aclupd_arb_valid     (aclupd_arb_valid),
-      .aclupd_arb_acc       (aclupd_arb_acc),
+      .aclupd_arb_acc       ({NUM_TUPLES{aclupd_arb_acc}}),
       .arb_aclupd_grant     (arb_aclupd_grant),
       .arb_pipe_root_valid  (arb_pipe_root_valid),
       .arb_pipe_root        (arb_pipe_root),

@@ -22,7 +22,7 @@ module brl_acl_probe_chk
     input logic                                                         version_s2,
     input logic        [NUM_TUPLES-1:0][TUPLE_OPTIONS-1:0]              entry_key_equal_s2,
     input logic        [NUM_TUPLES-1:0][TUPLE_OPTIONS-1:0][        1:0] entry_live_s2,
-    input logic        [NUM_TUPLES-1:0][TUPLE_OPTIONS-1:0][MATCH_W-1:0] entry_match_s3,
+    input logic        [NUM_TUPLES-1:0][TUPLE_OPTIONS-1:0][MATCH_W-1:0] entry_match_s2,
     input logic        [NUM_TUPLES-1:0][      MATCH_W-1:0]              tuple_best_s3
 );
 
@@ -34,6 +34,34 @@ module brl_acl_probe_chk
       probe_history_q <= '0;
     end else begin
       probe_history_q <= {probe_history_q[STG_MERGE-2:0], probe_valid_s0};
+    end
+  end
+
+  // Per entry matches, one clock later
+  logic [NUM_TUPLES-1:0][TUPLE_OPTIONS-1:0][MATCH_W-1:0] entry_match_s3;
+
+  always_ff @(posedge clk) begin
+    entry_match_s3 <= entry_match_s2;
+  end
+
+  // The registered tuple match is the hit of one of its entries
+  logic [NUM_TUPLES-1:0] tuple_best_wrong_s3;
+
+  always_comb begin
+    for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
+      logic any_hit;
+      logic found;
+      any_hit = 1'b0;
+      found   = 1'b0;
+      for (int option = 0; option < TUPLE_OPTIONS; option++) begin
+        if (entry_match_s3[tuple][option][MATCH_W-1]) begin
+          any_hit = 1'b1;
+          if (entry_match_s3[tuple][option] == tuple_best_s3[tuple]) begin
+            found = 1'b1;
+          end
+        end
+      end
+      tuple_best_wrong_s3[tuple] = tuple_best_s3[tuple][MATCH_W-1] != any_hit || any_hit && !found;
     end
   end
 
@@ -137,6 +165,11 @@ module brl_acl_probe_chk
   for (genvar tuple = 0; tuple < NUM_TUPLES; tuple++) begin : g_tuple
     copies_identical :
     assert property (!copies_differ_s3[tuple]);
+  end
+
+  for (genvar tuple = 0; tuple < NUM_TUPLES; tuple++) begin : g_best
+    tuple_match_from_entries :
+    assert property (!tuple_best_wrong_s3[tuple]);
   end
 
   // A hit needs a valid lookup, an equal key and the live bit of its version

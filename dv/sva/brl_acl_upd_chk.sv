@@ -19,7 +19,7 @@ module brl_acl_upd_chk
     input logic    cmd_aclupd_done_ready,
 
     input logic        [NUM_TUPLES-1:0][1:0] aclupd_arb_valid,
-    input acl_acc_t    [NUM_TUPLES-1:0][1:0] aclupd_arb_acc,
+    input acl_acc_t    [           1:0]      aclupd_arb_acc,
     input logic        [NUM_TUPLES-1:0][1:0] arb_aclupd_grant,
     input acl_bucket_t [NUM_TUPLES-1:0][1:0] probe_aclupd_rdata,
 
@@ -150,10 +150,10 @@ module brl_acl_upd_chk
   always_ff @(posedge clk) begin
     for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
       for (int way = 0; way < 2; way++) begin
-        if (arb_aclupd_grant[tuple][way] && aclupd_arb_acc[tuple][way].we) begin
-          shadow_q[tuple][way][aclupd_arb_acc[tuple][way].addr] <= aclupd_arb_acc[tuple][way].wdata;
+        if (arb_aclupd_grant[tuple][way] && aclupd_arb_acc[way].we) begin
+          shadow_q[tuple][way][aclupd_arb_acc[way].addr] <= aclupd_arb_acc[way].wdata;
         end
-        read_addr_q[tuple][way] <= aclupd_arb_acc[tuple][way].addr;
+        read_addr_q[tuple][way] <= aclupd_arb_acc[way].addr;
       end
     end
   end
@@ -175,8 +175,7 @@ module brl_acl_upd_chk
     end else begin
       for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
         for (int way = 0; way < 2; way++) begin
-          read_return_q[tuple][way] <= arb_aclupd_grant[tuple][way]
-                                     && !aclupd_arb_acc[tuple][way].we;
+          read_return_q[tuple][way] <= arb_aclupd_grant[tuple][way] && !aclupd_arb_acc[way].we;
         end
       end
       if ($changed(aclupd_version)) begin
@@ -215,7 +214,7 @@ module brl_acl_upd_chk
       end else begin
         for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
           for (int way = 0; way < 2; way++) begin
-            if (arb_aclupd_grant[tuple][way] && aclupd_arb_acc[tuple][way].we) begin
+            if (arb_aclupd_grant[tuple][way] && aclupd_arb_acc[way].we) begin
               clean_writes_q <= clean_writes_q + 1'b1;
             end else if (arb_aclupd_grant[tuple][way]) begin
               clean_reads_q <= clean_reads_q + 1'b1;
@@ -229,9 +228,9 @@ module brl_acl_upd_chk
   always_comb begin
     for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
       for (int way = 0; way < 2; way++) begin
-        command_write[tuple][way] = arb_aclupd_grant[tuple][way] && aclupd_arb_acc[tuple][way].we
+        command_write[tuple][way] = arb_aclupd_grant[tuple][way] && aclupd_arb_acc[way].we
                                   && aclupd_init_done && !aclupd_cleanup;
-        command_read[tuple][way] = arb_aclupd_grant[tuple][way] && !aclupd_arb_acc[tuple][way].we
+        command_read[tuple][way] = arb_aclupd_grant[tuple][way] && !aclupd_arb_acc[way].we
                                  && !aclupd_cleanup;
       end
     end
@@ -242,7 +241,7 @@ module brl_acl_upd_chk
     write_pending = 1'b0;
     for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
       for (int way = 0; way < 2; way++) begin
-        write_pending |= aclupd_arb_valid[tuple][way] && aclupd_arb_acc[tuple][way].we;
+        write_pending |= aclupd_arb_valid[tuple][way] && aclupd_arb_acc[way].we;
       end
     end
     write_pending &= aclupd_init_done && !aclupd_cleanup;
@@ -339,13 +338,13 @@ module brl_acl_upd_chk
       write_seen  = 1'b0;
       write_tuple = '0;
       for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
-        if (arb_aclupd_grant[tuple][way] && aclupd_arb_acc[tuple][way].we) begin
+        if (arb_aclupd_grant[tuple][way] && aclupd_arb_acc[way].we) begin
           write_seen  = 1'b1;
           write_tuple = TUPLE_IDX_W'(tuple);
         end
       end
-      write_addr = aclupd_arb_acc[write_tuple][way].addr;
-      write_data = aclupd_arb_acc[write_tuple][way].wdata;
+      write_addr = aclupd_arb_acc[way].addr;
+      write_data = aclupd_arb_acc[way].wdata;
     end
 
     // Every rule a stage write displaces, or copies in, has an identical copy
@@ -366,18 +365,15 @@ module brl_acl_upd_chk
   assert property ($onehot0(command_write));
 
   // Stash entries change only in the ways a stage command or a cleanup may
-  // The ring of one tuple turns as a whole, or its entries change only in the
-  // ways a stage command or a cleanup may
+  // The ring of one tuple moves on by one entry in every clock, and an entry
+  // changes on the way only as a stage command or a cleanup may change it
   function automatic logic stash_step_ok(input acl_stash_t prior, input acl_stash_t now);
-    logic turned;
-    logic changed_ok;
-    turned = 1'b1;
-    changed_ok = 1'b1;
+    logic ok;
+    ok = 1'b1;
     for (int slot = 0; slot < STASH_ENTRIES; slot++) begin
-      turned &= now[slot] == prior[(slot+1)%STASH_ENTRIES];
-      changed_ok &= stash_change_ok(prior[slot], now[slot]);
+      ok &= stash_change_ok(prior[(slot+1)%STASH_ENTRIES], now[slot]);
     end
-    return turned || changed_ok;
+    return ok;
   endfunction
 
   for (genvar tuple = 0; tuple < NUM_TUPLES; tuple++) begin : g_stash
@@ -394,7 +390,7 @@ module brl_acl_upd_chk
       request_held :
       assert property (aclupd_arb_valid[tuple][way] && !arb_aclupd_grant[tuple][way] |=>
           aclupd_arb_valid[tuple][way] && $stable(
-          aclupd_arb_acc[tuple][way]
+          aclupd_arb_acc[way]
       ));
 
       cleanup_write_after_drain :
@@ -403,7 +399,7 @@ module brl_acl_upd_chk
 
       init_write_zero :
       assert property (arb_aclupd_grant[tuple][way] && !aclupd_init_done
-          |-> aclupd_arb_acc[tuple][way].we && aclupd_arb_acc[tuple][way].wdata == '0);
+          |-> aclupd_arb_acc[way].we && aclupd_arb_acc[way].wdata == '0);
 
       read_data_matches :
       assert property (read_return_q[tuple][way]

@@ -8,6 +8,7 @@ rtl/brl_pkg.sv
 rtl/brl_ram_1rw.sv
 rtl/brl_acl_probe.sv
 rtl/brl_acl_stash.sv
+rtl/brl_acl_port.sv
 rtl/brl_acl_clean.sv
 rtl/brl_acl_upd.sv
 dv/sva/brl_acl_upd_chk.sv

@@ -74,7 +74,8 @@ module tb_acl_upd;
   status_e                           aclupd_cmd_done_status;
   logic                              cmd_aclupd_done_ready;
   logic        [NUM_TUPLES-1:0][1:0] aclupd_arb_valid;
-  acl_acc_t    [NUM_TUPLES-1:0][1:0] aclupd_arb_acc;
+  acl_acc_t    [           1:0]      aclupd_arb_acc;
+  acl_acc_t    [NUM_TUPLES-1:0][1:0] arb_probe_acl;
   logic        [NUM_TUPLES-1:0][1:0] arb_aclupd_grant;
   acl_bucket_t [NUM_TUPLES-1:0][1:0] probe_aclupd_rdata;
   acl_mask_t   [NUM_TUPLES-1:0]      aclupd_probe_mask;
@@ -110,7 +111,7 @@ module tb_acl_upd;
   int                                open_tuple;
   int                                dirty_clocks           [NUM_TUPLES];
   hidden_t                           hidden                 [         $];
-  acl_stash_t                        stash_last             [NUM_TUPLES];
+  acl_entry_t                        stash_last             [NUM_TUPLES];
   int                                visibility_checks;
   int                                move_writes;
   int                                moves_lookup_before;
@@ -166,7 +167,7 @@ module tb_acl_upd;
       .cmd_default_action (DEFAULT_ACTION),
       .probe_arb_acl_use  (probe_arb_acl_use),
       .arb_probe_acl_valid(arb_aclupd_grant),
-      .arb_probe_acl      (aclupd_arb_acc),
+      .arb_probe_acl      (arb_probe_acl),
       .probe_aclupd_rdata (probe_aclupd_rdata),
       .probe_pipe_result  (probe_pipe_result)
   );
@@ -180,14 +181,15 @@ module tb_acl_upd;
   end
 
   // Slot model: an update access gets a bank only when no lookup reads it
+  assign arb_probe_acl = {NUM_TUPLES{aclupd_arb_acc}};
   assign arb_aclupd_grant = aclupd_arb_valid & grant_draw & {(2 * NUM_TUPLES) {!probe_arb_acl_use}};
 
   always @(posedge clk) begin
     for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
       for (int way = 0; way < 2; way++) begin
         grant_draw[tuple][way] <= $urandom_range(99) < grant_pct;
-        if (arb_aclupd_grant[tuple][way] && aclupd_arb_acc[tuple][way].we) begin
-          bank_q[tuple][way][aclupd_arb_acc[tuple][way].addr] <= aclupd_arb_acc[tuple][way].wdata;
+        if (arb_aclupd_grant[tuple][way] && aclupd_arb_acc[way].we) begin
+          bank_q[tuple][way][aclupd_arb_acc[way].addr] <= aclupd_arb_acc[way].wdata;
         end
       end
     end
@@ -202,7 +204,7 @@ module tb_acl_upd;
     logic [NUM_TUPLES-1:0][1:0] mask;
     for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
       for (int way = 0; way < 2; way++) begin
-        mask[tuple][way] = aclupd_arb_acc[tuple][way].we;
+        mask[tuple][way] = aclupd_arb_acc[way].we;
       end
     end
     return mask;
@@ -409,6 +411,17 @@ module tb_acl_upd;
   // and the rules not found there in the next clock's stash. Tuples are
   // checked while a command works on them and for a few clocks after any
   // write or stash change.
+  // The stash ring turns in every clock, so changes are found by the XOR of
+  // a tuple's entries, which turning leaves alone
+  function automatic acl_entry_t stash_sum(input int tuple);
+    acl_entry_t sum;
+    sum = '0;
+    for (int slot = 0; slot < STASH_ENTRIES; slot++) begin
+      sum ^= aclupd_probe_stash[tuple][slot];
+    end
+    return sum;
+  endfunction
+
   function automatic logic in_bank(input int tuple, input key_bits_t key, input logic version);
     for (int way = 0; way < 2; way++) begin
       acl_bucket_t bucket;
@@ -441,10 +454,10 @@ module tb_acl_upd;
         hidden.delete();
 
         for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
-          if (arb_aclupd_grant[tuple] != '0 || aclupd_probe_stash[tuple] != stash_last[tuple]) begin
+          if (arb_aclupd_grant[tuple] != '0 || stash_sum(tuple) != stash_last[tuple]) begin
             dirty_clocks[tuple] = 4;
           end
-          stash_last[tuple] = aclupd_probe_stash[tuple];
+          stash_last[tuple] = stash_sum(tuple);
         end
         if (open_tuple >= 0) begin
           dirty_clocks[open_tuple] = 4;
@@ -479,7 +492,7 @@ module tb_acl_upd;
   // stash offset.
   function automatic logic copies_rule(input int tuple, input int way, input acl_bucket_t wdata);
     acl_bucket_t prior;
-    prior = bank_q[tuple][way][aclupd_arb_acc[tuple][way].addr];
+    prior = bank_q[tuple][way][aclupd_arb_acc[way].addr];
     for (int slot = 0; slot < ACL_ENTRIES; slot++) begin
       if (wdata[slot] != prior[slot] && wdata[slot].live != 2'b00) begin
         acl_bucket_t other;
@@ -502,8 +515,8 @@ module tb_acl_upd;
       if (rst_n && aclupd_init_done && !aclupd_cleanup) begin
         for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
           for (int way = 0; way < 2; way++) begin
-            if (arb_aclupd_grant[tuple][way] && aclupd_arb_acc[tuple][way].we && copies_rule(
-                    tuple, way, aclupd_arb_acc[tuple][way].wdata
+            if (arb_aclupd_grant[tuple][way] && aclupd_arb_acc[way].we && copies_rule(
+                    tuple, way, aclupd_arb_acc[way].wdata
                 )) begin
               move_now = 1'b1;
             end
@@ -1077,7 +1090,7 @@ module tb_acl_upd;
       delete_rule(T_FILL, keys[index], mask, status);
       expect_status(status, STATUS_OK, "delete in the filled tuple");
     end
-    // Each stash delete turns the ring, so we look again after every one
+    // The stash ring turns, so we look again after every delete
     for (int slot = 0; slot < STASH_ENTRIES; slot++) begin
       acl_entry_t entry;
       entry = aclupd_probe_stash[T_FILL][slot];
