@@ -371,6 +371,15 @@ clean and writes nothing. A batch with more than 2,048 stage writes stops
 filling the list, and cleanup then sweeps both ways of every bucket of the
 tuples the batch touched. The next ACL command waits until cleanup ends.
 
+In the small build, ``make synth BUILD=small UNIT=brl_acl_probe`` gives
+51,340 cells and ``make synth BUILD=small UNIT=brl_acl_upd`` gives 50,871 cells
+with a worst setup slack of +592 ps before placement. The budgets are 50,000
+and 40,000 cells. In the probe the 64 key compares are most of the 19,101 XOR
+and XNOR cells. The engine holds 13,716 flops, of which the stash is 11,296.
+Its 6,025 AO22 and 1,498 OR5 cells are mostly the tuple mux on the read data,
+and synthesis adds about 4,600 fanout buffers, mostly on the one-hot tuple
+selects of that mux.
+
 Moves and the clearing rule
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
