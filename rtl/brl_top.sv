@@ -110,8 +110,10 @@ module brl_top
   logic              [ HOST_WAYS-1:0]      arb_lpmupd_host_grant;
 
   // ACL engine bank requests
+  // The engine drives one access per way and we copy it to every tuple here,
+  // because each duplicated output bit of a kept unit costs a buffer cell.
   logic              [NUM_TUPLES-1:0][1:0] aclupd_arb_valid;
-  acl_acc_t          [NUM_TUPLES-1:0][1:0] aclupd_arb_acc;
+  acl_acc_t          [           1:0]      aclupd_arb_acc;
   logic              [NUM_TUPLES-1:0][1:0] arb_aclupd_grant;
 
   // Granted update accesses. The access words go from the engines straight to
@@ -361,7 +363,7 @@ module brl_top
       .cmd_default_action (cmd_default_action),
       .probe_arb_acl_use  (probe_arb_acl_use),
       .arb_probe_acl_valid(arb_probe_acl_valid),
-      .arb_probe_acl      (aclupd_arb_acc),
+      .arb_probe_acl      ({NUM_TUPLES{aclupd_arb_acc}}),
       .probe_aclupd_rdata (probe_aclupd_rdata),
       .probe_pipe_result  (probe_pipe_result)
   );

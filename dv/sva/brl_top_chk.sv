@@ -5,7 +5,7 @@ module brl_top_chk
     input logic                           clk,
     input logic                           rst_sync_n,
     input logic     [NUM_TUPLES-1:0][1:0] aclupd_arb_valid,
-    input acl_acc_t [NUM_TUPLES-1:0][1:0] aclupd_arb_acc,
+    input acl_acc_t [           1:0]      aclupd_arb_acc,
     input logic     [NUM_TUPLES-1:0][1:0] arb_aclupd_grant
 );
 
@@ -21,7 +21,7 @@ module brl_top_chk
       acl_request_held :
       assert property (aclupd_arb_valid[tuple][way] && !arb_aclupd_grant[tuple][way] |=>
           aclupd_arb_valid[tuple][way] && $stable(
-          aclupd_arb_acc[tuple][way]
+          aclupd_arb_acc[way]
       ));
     end
   end
