@@ -158,6 +158,10 @@ module tb_probe;
   longint      stash_toggles;
   longint      toggles;
   longint      reset_lookups;
+  longint      reset_after_hit;
+  acl_key_t    held_key;
+  logic        held_version;
+  int          hold_left;
 
   // Reference masking
   function automatic logic [ADDR_W-1:0] tb_prefix128(input int length);
@@ -666,6 +670,17 @@ module tb_probe;
     return intake;
   endfunction
 
+  // The key fields keep their last value while reset is low, as a real intake
+  // bus may, so that stale data behind the reset can be seen to stay unused
+  function automatic intake_t idle_intake(input acl_key_t key, input logic version);
+    intake_t intake;
+    intake         = make_intake(1'b0, key, version);
+    intake.lookup  = 1'b0;
+    intake.walk    = 1'b0;
+    intake.vrf_err = 1'b0;
+    return intake;
+  endfunction
+
   // One clock of the testbench, run at the falling edge. A bank write driven in
   // this clock is seen by lookups whose bank read comes later. A stash change
   // made now acts like a stash flop loaded at the last rising edge, and it is
@@ -767,12 +782,19 @@ module tb_probe;
     end
 
     // Next intake
-    probe            = rst_n && $urandom_range(0, 99) < probe_percent;
-    key              = lookup_key();
-    version          = 1'($urandom);
-    key_probe_intake = rst_n ? make_intake(probe, key, version) : '0;
-    in_flight[1]     = in_flight[0];
-    in_flight[0]     = '{probe: probe, key: key, version: version, cycle: cycle};
+    probe   = rst_n && $urandom_range(0, 99) < probe_percent;
+    key     = lookup_key();
+    version = 1'($urandom);
+    if (hold_left > 0) begin
+      probe   = rst_n;
+      key     = held_key;
+      version = held_version;
+      hold_left--;
+    end
+    key_probe_intake = rst_n ? make_intake(probe, key, version) :
+        idle_intake(held_key, held_version);
+    in_flight[1] = in_flight[0];
+    in_flight[0] = '{probe: probe, key: key, version: version, cycle: cycle};
     if ($urandom_range(0, 499) == 0) cmd_default_action = ACTION_W'($urandom);
 
     @(negedge clk);
@@ -830,6 +852,10 @@ module tb_probe;
     read_pending   = 0;
     foreach (in_flight[slot]) in_flight[slot] = '{probe: 0, key: '0, version: 0, cycle: 0};
     reset_left          = 0;
+    hold_left           = 0;
+    held_key            = '0;
+    held_version        = 1'b0;
+    reset_after_hit     = 0;
     focus_rule          = -1;
     key_probe_intake    = '0;
     aclupd_probe_mask   = '0;
@@ -846,6 +872,17 @@ module tb_probe;
     for (int phase = 0; phase < PHASES; phase++) begin
       load_tables(phase);
       for (int count = 0; count < STREAM_CYCLES; count++) begin
+        // A few lookups of one hitting key run straight into the reset
+        if (phase == 1 && count == STREAM_CYCLES / 2 - 4) begin
+          for (int attempt = 0; attempt < 200 && hold_left == 0; attempt++) begin
+            held_key     = lookup_key();
+            held_version = 1'($urandom);
+            if (classify(held_key, held_version).hit) begin
+              hold_left = 4;
+              reset_after_hit++;
+            end
+          end
+        end
         if (phase == 1 && count == STREAM_CYCLES / 2) start_reset();
         if (count >= 1000 && count < 1000 + FULL_RATE_CYCLES) step(100, 40);
         else step(85, 40);
@@ -882,6 +919,7 @@ module tb_probe;
     require("stash live bit changes", stash_toggles);
     require("live bit changes", toggles);
     require("lookups after reset", reset_lookups);
+    require("hitting lookups into a reset", reset_after_hit);
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
