@@ -29,7 +29,7 @@ module brl_acl_move_formal
   status_e                           aclupd_cmd_done_status;
   logic                              cmd_aclupd_done_ready;
   logic        [NUM_TUPLES-1:0][1:0] aclupd_arb_valid;
-  acl_acc_t    [NUM_TUPLES-1:0][1:0] upd_access;
+  acl_acc_t    [           1:0]      upd_access;
   logic        [NUM_TUPLES-1:0][1:0] arb_aclupd_grant;
   acl_bucket_t [NUM_TUPLES-1:0][1:0] probe_aclupd_rdata;
   acl_mask_t   [NUM_TUPLES-1:0]      aclupd_probe_mask;
@@ -77,7 +77,7 @@ module brl_acl_move_formal
   // ACL bank slots, as brl_slot_arb gives them
   assign arb_aclupd_grant = aclupd_arb_valid & {NUM_TUPLES * 2{~probe_arb_acl_use}};
   assign arb_probe_acl_valid = arb_aclupd_grant;
-  assign arb_probe_acl = upd_access;
+  assign arb_probe_acl = {NUM_TUPLES{upd_access}};
   assign cmd_default_action = '0;
 
   // Warm-up
@@ -228,12 +228,12 @@ module brl_acl_move_formal
       holds_q <= '0;
     end else begin
       for (int way = 0; way < 2; way++) begin
-        if (arb_aclupd_grant[0][way] && upd_access[0][way].we) begin
+        if (arb_aclupd_grant[0][way] && upd_access[way].we) begin
           for (int key = 0; key < KEYS; key++) begin
             for (int entry = 0; entry < ACL_ENTRIES; entry++) begin
-              holds_q[key][way][upd_access[0][way].addr][entry] <=
-                  upd_access[0][way].wdata[entry].live != '0
-                  && upd_access[0][way].wdata[entry].rule == RULE_W'(key);
+              holds_q[key][way][upd_access[way].addr][entry] <=
+                  upd_access[way].wdata[entry].live != '0
+                  && upd_access[way].wdata[entry].rule == RULE_W'(key);
             end
           end
         end
@@ -245,11 +245,11 @@ module brl_acl_move_formal
     watched_move = 1'b0;
     for (int way = 0; way < 2; way++) begin
       for (int entry = 0; entry < ACL_ENTRIES; entry++) begin
-        if (arb_aclupd_grant[0][way] && upd_access[0][way].we
+        if (arb_aclupd_grant[0][way] && upd_access[way].we
             && (staged_q[watch_key] || live_q[watch_key] != '0)
-            && upd_access[0][way].wdata[entry].live != '0
-            && upd_access[0][way].wdata[entry].rule == RULE_W'(watch_key)
-            && !holds_q[watch_key][way][upd_access[0][way].addr][entry]) begin
+            && upd_access[way].wdata[entry].live != '0
+            && upd_access[way].wdata[entry].rule == RULE_W'(watch_key)
+            && !holds_q[watch_key][way][upd_access[way].addr][entry]) begin
           watched_move = 1'b1;
         end
       end
