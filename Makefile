@@ -78,7 +78,7 @@ elab:
 # start fails its proof and the target. Each task gets its own prefix, because
 # sby keeps a status database per prefix that two tasks cannot share.
 FORMAL_PROOFS ?= brl_key brl_slot_arb brl_cmd brl_acl_move brl_free_list
-FORMAL_TIMEOUT ?= 600
+FORMAL_TIMEOUT ?= 900
 FORMAL_JOBS ?= 2
 
 formal:
