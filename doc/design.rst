@@ -612,18 +612,18 @@ Cover point                            Checker                Hit when
 ``cov_route_add_table_full``           ``brl_cmd_chk``        route add completes table full
 ``cov_route_add_duplicate``            ``brl_cmd_chk``        route add completes duplicate
 ``cov_route_add_invalid``              ``brl_cmd_chk``        route add completes invalid
-``cov_route_delete_ok``                ``brl_cmd_chk``        route delete completes ok
-``cov_route_delete_not_found``         ``brl_cmd_chk``        route delete completes not found
-``cov_route_delete_invalid``           ``brl_cmd_chk``        route delete completes invalid
+``cov_route_del_ok``                   ``brl_cmd_chk``        route delete completes ok
+``cov_route_del_not_found``            ``brl_cmd_chk``        route delete completes not found
+``cov_route_del_invalid``              ``brl_cmd_chk``        route delete completes invalid
 ``cov_acl_add_ok``                     ``brl_cmd_chk``        ACL stage add completes ok
 ``cov_acl_add_table_full``             ``brl_cmd_chk``        ACL stage add completes table full
 ``cov_acl_add_duplicate``              ``brl_cmd_chk``        ACL stage add completes duplicate
 ``cov_acl_add_invalid``                ``brl_cmd_chk``        ACL stage add completes invalid
-``cov_acl_delete_ok``                  ``brl_cmd_chk``        ACL stage delete completes ok
-``cov_acl_delete_not_found``           ``brl_cmd_chk``        ACL stage delete completes not found
-``cov_acl_delete_invalid``             ``brl_cmd_chk``        ACL stage delete completes invalid
-``cov_commit_ok``                      ``brl_cmd_chk``        ACL commit completes ok
-``cov_commit_invalid``                 ``brl_cmd_chk``        ACL commit completes invalid (extra beats)
+``cov_acl_del_ok``                     ``brl_cmd_chk``        ACL stage delete completes ok
+``cov_acl_del_not_found``              ``brl_cmd_chk``        ACL stage delete completes not found
+``cov_acl_del_invalid``                ``brl_cmd_chk``        ACL stage delete completes invalid
+``cov_acl_commit_ok``                  ``brl_cmd_chk``        ACL commit completes ok
+``cov_acl_commit_invalid``             ``brl_cmd_chk``        ACL commit completes invalid (extra beats)
 ``cov_len_0``                          ``brl_lpm_upd_chk``    a route command of length 0 completes
 ``cov_len_1_to_4``                     ``brl_lpm_upd_chk``    a route command of length 1 to 4 completes
 ``cov_len_level_boundary``             ``brl_lpm_upd_chk``    a route command of length 8, 12, ... 60 (last
