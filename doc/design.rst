@@ -517,20 +517,6 @@ whole build would need about 73 GB (57 GB at the budget), where the machine has
 ``make synth BUILD=small``, and its netlist runs the gate-level test
 (``make gates``).
 
-Run                Contents
-=================  ==========================================================
-``brl_key``        intake, credit counter, result FIFO (one-port RAM of pairs)
-``brl_slot_arb``   per-bank arbitration, forced bubble
-``brl_cmd``        command framing and decode, queues, completion merge,
-                   registers
-``brl_alloc``      page descriptors and list heads in their own RAM
-``brl_lpm_upd``    route engine and host-route engine
-``brl_lpm_pipe``   root table, node banks L0 to L15, result bank lanes, host
-                   ways, level logic
-``brl_acl_upd``    ACL engine, stashes, written-bucket list
-``brl_acl_probe``  ACL banks of every tuple, hashes, compares, priority tree
-=================  ==========================================================
-=======
 ==================  ======  ==============================================  ===================================
 Run                 Macros  Macro shapes                                    Contents
 ==================  ======  ==============================================  ===================================
