@@ -40,6 +40,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE :=
 
+# Hold repair aims 20 ps past zero, because the routed fast corner came out a
+# fraction of a picosecond short of what the repair after clock-tree synthesis saw
+export HOLD_SLACK_MARGIN = 20
+
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
