@@ -16,9 +16,8 @@ export SDC_FILE = $(BRL_ROOT)/syn/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 # Units kept as separate modules, so that cells can be counted per unit. The
-# slang front end names each module after its instance path. brl_slot_arb is
-# left to flatten into the top because a kept copy would need a buffer on every
-# bit of the bank accesses it passes straight through.
+# slang front end names each module after its instance path. brl_slot_arb
+# (valids and grants only) flattens into the top and counts with the glue.
 BRL_UNITS = cmd key lpm_pipe acl_probe lpm_upd alloc acl_upd
 ifeq ($(UNIT),brl_top)
 export SYNTH_KEEP_MODULES = $(foreach unit,$(BRL_UNITS),brl_$(unit)$$brl_top.u_$(unit))
