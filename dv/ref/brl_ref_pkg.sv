@@ -509,8 +509,9 @@ package brl_ref_pkg;
   endfunction
 
   // Whether the arrays of one bank, its delete reserve and one more array of the given size
-  // can be placed in its pages. Best fit by decreasing size, so a yes is a placement that
-  // exists, and a no may be pessimistic.
+  // can be placed in its pages if the bank were packed afresh. Best fit by decreasing size,
+  // so a no may be pessimistic. The hardware never repacks, so a yes alone does not mean
+  // the add has a free run.
   function automatic bit bank_fits(int bank, int extra);
     int sizes[PAGE_GRANULES+1];
     int room[PAGE_GRANULES+1];
@@ -544,12 +545,32 @@ package brl_ref_pkg;
     return 1'b1;
   endfunction
 
+  // Whether every free granule of one bank could lie in runs shorter than the given size.
+  // The allocator never moves a live array, so a bank can hold plenty of free granules and
+  // still no run that an add needs. A page with no free run of n granules has a used granule
+  // in every n, so at most 32 - 32/n of its granules are free. For one granule this leaves
+  // only the count, and the delete reserve is taken as fully held.
+  function automatic bit bank_may_fragment(int bank, int size);
+    int largest;
+    int free_granules;
+    largest = (bank == RESULT_BANK) ? MAX_RESULT_ARRAY : MAX_CHILD_ARRAY;
+    free_granules = bank_granules[bank] - bank_used[bank] - largest * (largest - 1) / 2;
+    return free_granules <=
+        bank_granules[bank] / PAGE_GRANULES * (PAGE_GRANULES - PAGE_GRANULES / size);
+  endfunction
+
+  // Whether an add of one array of the given size may be refused in one bank
+  function automatic bit bank_may_refuse(int bank, int size);
+    return !bank_fits(bank, size) || bank_may_fragment(bank, size);
+  endfunction
+
   // Whether table full is allowed for a route add: some bank that the add needs a new array
-  // in cannot place it next to the live arrays and the reserve
+  // in may have no free run of that size
   function automatic bit route_full_allowed(cmd_t cmd, output string reason);
     route_key_t key;
     int target;
     int level;
+    int size;
     key = route_key(cmd.vrf, cmd.fam, cmd.len, cmd.pfx);
     target = trie_level(key.fam, key.len);
     reason = "";
@@ -557,25 +578,27 @@ package brl_ref_pkg;
       reason = "no bank array needed";
       return 1'b1;
     end
-    if (!bank_fits(RESULT_BANK, node_prefixes.exists(
-            trie_node(key.vrf, key.fam, target, key.pfx)
-        ) ? node_prefixes[trie_node(key.vrf, key.fam, target, key.pfx)] + 1 : 1)) begin
-      reason = "result bank";
-      return 1'b1;
-    end
+
+    // Result array
+    size = 1;
+    if (trie_has(trie_node(key.vrf, key.fam, target, key.pfx)))
+      size = node_prefixes[trie_node(key.vrf, key.fam, target, key.pfx)] + 1;
+    reason = $sformatf("result bank array of %0d with %0d of %0d slots in use", size,
+                       bank_used[RESULT_BANK], bank_granules[RESULT_BANK]);
+    if (bank_may_refuse(RESULT_BANK, size)) return 1'b1;
+
+    // Grown child array, then single words down to the target
     level = 0;
     while (level <= target && trie_has(trie_node(key.vrf, key.fam, level, key.pfx))) level++;
     for (int bank = level; bank <= target; bank++) begin
-      int size;
       size = 1;
-      if (bank == level && bank > 0) size = node_children[trie_node(key.vrf, key.fam, bank - 1, key.pfx)] + 1;
-      if (!bank_fits(bank, size)) begin
-        reason = $sformatf("node bank %0d", bank);
-        return 1'b1;
-      end
+      if (bank == level && bank > 0)
+        size = node_children[trie_node(key.vrf, key.fam, bank - 1, key.pfx)] + 1;
+      reason = {reason, $sformatf(", node bank %0d array of %0d with %0d of %0d in use", bank,
+                                  size, bank_used[bank], bank_granules[bank])};
+      if (bank_may_refuse(bank, size)) return 1'b1;
     end
-    reason = $sformatf("every bank can place its array, result bank %0d of %0d slots in use",
-                       bank_used[RESULT_BANK], bank_granules[RESULT_BANK]);
+    reason = {"every bank has a free run for its array: ", reason};
     return 1'b0;
   endfunction
 

@@ -828,13 +828,40 @@ task automatic test_rotated_fill();
 endtask
 
 // Bank sizes from the free counts of an empty table, in whole pages
+int bank_free_at_init[RESULT_BANK+1];
+
 task automatic read_bank_sizes();
   bit [31:0] data;
   for (int bank = 0; bank <= RESULT_BANK; bank++) begin
     reg_read(REG_FREE_WORDS + 12'(4 * bank), data);
+    bank_free_at_init[bank] = int'(data);
     bank_granules[bank] = (int'(data) + PAGE_GRANULES - 1) / PAGE_GRANULES * PAGE_GRANULES;
   end
   bank_granules[RESULT_BANK] = RESULT_SLOTS;
+endtask
+
+// Words held per bank against the model's live arrays. Run it with no command in
+// flight, and after the quarantine has drained.
+task automatic check_bank_words(input string what);
+  string used_line;
+  string model_line;
+  bit [31:0] data;
+  used_line  = "";
+  model_line = "";
+  wait_commands();
+  repeat (2 * LOOKUP_LATENCY) @(posedge brl_tb.clk);
+  for (int bank = 0; bank <= RESULT_BANK; bank++) begin
+    int held;
+    reg_read(REG_FREE_WORDS + 12'(4 * bank), data);
+    held = bank_free_at_init[bank] - int'(data);
+    used_line = {used_line, $sformatf(" %0d", held)};
+    model_line = {model_line, $sformatf(" %0d", bank_used[bank])};
+    if (held != bank_used[bank])
+      fail($sformatf("%s: bank %0d holds %0d words, the live arrays need %0d", what, bank, held,
+                     bank_used[bank]));
+  end
+  $display("%s: words held L0..L15 and result slots:%s", what, used_line);
+  $display("%s: live array words L0..L15 and result slots:%s", what, model_line);
 endtask
 
 // Drops routes whose add was answered table full
@@ -883,6 +910,7 @@ task automatic test_route_churn();
   $display("route_churn: filled to %0d prefixes, %0d result slots in use, %0d table full by clock %0d",
            table_routes.size(), bank_used[RESULT_BANK], brl_tb.u_sb.full_count, brl_tb.u_sb.cycle);
   print_free_words("route_churn after fill");
+  check_bank_words("route_churn after fill");
 
   // Adds and deletes around the target
   adds = 0;
@@ -911,9 +939,21 @@ task automatic test_route_churn();
            brl_tb.u_sb.peak_result_used, RESULT_SLOTS,
            100.0 * brl_tb.u_sb.peak_result_used / RESULT_SLOTS);
   print_free_words("route_churn after");
+  check_bank_words("route_churn after");
   check_route_counts();
   probe_table_routes();
   run_probes("route_churn probes", 1'b1, 1'b0);
+
+  // Empty the table
+  while (table_routes.size() != 0) table_delete_random();
+  check_bank_words("route_churn emptied");
+  for (int bank = 0; bank <= RESULT_BANK; bank++) begin
+    bit [31:0] data;
+    reg_read(REG_LARGEST_CLASS + 12'(4 * bank), data);
+    if (data != PAGE_GRANULES)
+      fail($sformatf("route_churn emptied: bank %0d largest class %0d", bank, data));
+  end
+  check_route_counts();
 endtask
 
 // Rated route capacity in random order: 256K IPv4 and 64K IPv6 /48s alone in their nodes
