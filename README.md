@@ -54,7 +54,6 @@ CI runs `.ci/run`, which calls `make lint`, `make test BUILD=small SEED=11`,
 `make test BUILD=large SEED=11`, `make elab` and `make mutants`. Every test
 prints `TEST PASSED` or `TEST FAILED`, and `make test` closes with a count line.
 A test listed in `dv/tests/known_issues.txt` may fail without failing the run.
-`route_churn` is listed there now.
 
 ## Measured results
 
@@ -102,13 +101,20 @@ minutes on 4 cores. See `doc/mutants.rst`.
   bank still had a wholly free page at the end. It took 850 s of wall-clock time
   on a shared machine (284 s of processor time), so it stays in `make perf`.
   Pages can still fragment, which `LARGEST_CLASS` shows.
-- `route_churn` (small build) fails in its fill phase. The first table full
-  comes with about 5,300 of 32,768 result slots in use, because its mix of
-  /21 to /24 prefixes in random /20s fills node bank L5 (4,096 words) with
-  level-5 nodes while every other bank still has whole pages. The reference
-  model's full check accepts some of these answers and rejects others (adds
-  into nodes that already exist), and which side is right is still open.
-  `route_flap` has not been run on the page-list allocator.
+- `route_churn` (small build, `make perf`) passes, but it never holds the
+  table near 90% of the result bank. Its mix of /21 to /24 prefixes in random
+  /20s fills node bank L5 (4,096 words) with level-5 nodes first. The first
+  table full came at 5,452 of 32,768 result slots (16.6%), when L5 held 3,972
+  words of live arrays beside its 120-word delete reserve and the add needed a
+  run of 3 granules where the longest free run was 2. In every bank the words
+  held match the live arrays after the fill, after the churn and after every
+  route is deleted, so nothing leaks. The churn then fragments L5 further. At
+  its end L5 had 624 free words outside the reserve and no run longer than 2,
+  and 10,549 of its 50,000 commands answered table full. The model allows table
+  full while a bank's free words could all lie in runs shorter than the array,
+  which is a weak bound for arrays of two or more granules, and only the first
+  200 answers are checked. `route_flap` has not been run on the page-list
+  allocator.
 - ACL cleanup after a commit that follows more than 16 written buckets per
   way sweeps every bucket of the touched tuples. In `perf_acl_load` (small
   build, 200 single stage adds, then a commit) it took about 1,400 polls of
