@@ -51,11 +51,13 @@ Unit       Files                                                       Rows
 keyarb     ``brl_key``, ``brl_key_fifo``, ``brl_slot_arb``             3
 pipe       ``brl_lpm_pipe``, ``brl_lpm_level``, ``brl_ram_lanes``      3
 probe      ``brl_acl_probe``                                           3
-acl_upd    ``brl_acl_upd``, ``brl_acl_clean``, ``brl_acl_stash``       5
+acl_upd    ``brl_acl_upd``, ``brl_acl_clean``, ``brl_acl_stash``,      5
+           ``brl_acl_port``
 lpm_upd    ``brl_lpm_upd``, ``brl_lpm_plan``, ``brl_lpm_copy``,        8
-           ``brl_lpm_host``
-alloc      ``brl_alloc``, ``brl_alloc_bank``, ``brl_alloc_run``        4
-cmd        ``brl_cmd``, ``brl_fifo``                                   4
+           ``brl_lpm_host``, ``brl_lpm_reserve``
+alloc      ``brl_alloc``, ``brl_alloc_bank``, ``brl_alloc_run``,       4
+           ``brl_alloc_quarantine``
+cmd        ``brl_cmd``, ``brl_cmd_regs``, ``brl_fifo``                 4
 =========  ==========================================================  =========
 
 ``brl_fifo`` is also used by ``brl_alloc``, and we give it to ``cmd``, whose

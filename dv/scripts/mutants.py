@@ -35,11 +35,13 @@ UNITS = {
     "keyarb": ["rtl/brl_key.sv", "rtl/brl_key_fifo.sv", "rtl/brl_slot_arb.sv"],
     "pipe": ["rtl/brl_lpm_pipe.sv", "rtl/brl_lpm_level.sv", "rtl/brl_ram_lanes.sv"],
     "probe": ["rtl/brl_acl_probe.sv"],
-    "acl_upd": ["rtl/brl_acl_upd.sv", "rtl/brl_acl_clean.sv", "rtl/brl_acl_stash.sv"],
+    "acl_upd": ["rtl/brl_acl_upd.sv", "rtl/brl_acl_clean.sv", "rtl/brl_acl_stash.sv",
+                "rtl/brl_acl_port.sv"],
     "lpm_upd": ["rtl/brl_lpm_upd.sv", "rtl/brl_lpm_plan.sv", "rtl/brl_lpm_copy.sv",
-                "rtl/brl_lpm_host.sv"],
-    "alloc": ["rtl/brl_alloc.sv", "rtl/brl_alloc_bank.sv", "rtl/brl_alloc_run.sv"],
-    "cmd": ["rtl/brl_cmd.sv", "rtl/brl_fifo.sv"],
+                "rtl/brl_lpm_host.sv", "rtl/brl_lpm_reserve.sv"],
+    "alloc": ["rtl/brl_alloc.sv", "rtl/brl_alloc_bank.sv", "rtl/brl_alloc_run.sv",
+              "rtl/brl_alloc_quarantine.sv"],
+    "cmd": ["rtl/brl_cmd.sv", "rtl/brl_cmd_regs.sv", "rtl/brl_fifo.sv"],
 }
 
 VERILATOR = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal", "-O2"]
