@@ -2,6 +2,7 @@
 // Task arguments are int for the user's call style and are cut to field width, which is intended
 /* verilator lint_off WIDTHEXPAND */
 /* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off BLKSEQ */
 module brl_tb_cmd_bfm
   import brl_ref_pkg::*;
 (
@@ -39,41 +40,77 @@ module brl_tb_cmd_bfm
     return next_tag;
   endfunction
 
-  // Inputs change a little after the clock edge, with blocking assignments. The simulator
-  // can drop the later of two nonblocking writes made across task calls in one time step.
-  localparam realtime DRIVE_SKEW = 0.1ns;
+  // Beat queue
+  // Beats are taken at the rising edge and driven at the falling edge, as in the lookup driver.
+  // Every beat draws its own idle gap before it goes out.
+  typedef struct packed {
+    bit [127:0] data;
+    bit         last;
+    bit         first;
+  } beat_t;
 
-  task automatic idle_gap();
-    int gap;
-    gap = (gap_max > 0) ? $urandom_range(gap_max) : 0;
-    cmd_tvalid = 1'b0;
-    repeat (gap) begin
-      @(posedge clk);
-      #(DRIVE_SKEW);
+  beat_t beats_pending[$];
+  int packets_posted;
+  int packets_sent;
+  int idle_clocks;
+  bit gap_drawn;
+  bit taken;
+
+  initial begin
+    packets_posted = 0;
+    packets_sent = 0;
+    idle_clocks = 0;
+    gap_drawn = 1'b0;
+    taken = 1'b0;
+  end
+
+  // A reset drops the rest of the packet on the bus
+  always @(posedge clk) begin
+    if (cmd_tvalid && (cmd_tready || !rst_n)) begin
+      beat_t beat;
+      beat = beats_pending.pop_front();
+      if (!rst_n) while (!beat.last && beats_pending.size() != 0) beat = beats_pending.pop_front();
+      if (beat.last) packets_sent++;
+      gap_drawn = 1'b0;
+      taken = 1'b1;
     end
-  endtask
+  end
 
-  // Sends beats with cmd_tlast on the final one
-  task automatic send_raw(input bit [127:0] beats[$], input bit last_on_final = 1'b1);
-    #(DRIVE_SKEW);
-    foreach (beats[i]) begin
-      if (i != 0 && gap_max > 1 && $urandom_range(3) == 0) idle_gap();
-      cmd_tvalid = 1'b1;
-      cmd_tdata  = beats[i];
-      cmd_tlast  = last_on_final && (i == beats.size() - 1);
-      do @(posedge clk); while (!cmd_tready && rst_n);
-      #(DRIVE_SKEW);
-      if (!rst_n) break;
+  always @(negedge clk) begin
+    if (!cmd_tvalid || taken) begin
+      if (taken && (beats_pending.size() == 0 || beats_pending[0].first)) cmd_tdata <= {4{$urandom()}};
+      taken = 1'b0;
+      if (beats_pending.size() != 0 && !gap_drawn) begin
+        gap_drawn = 1'b1;
+        if (beats_pending[0].first) idle_clocks = (gap_max > 0) ? $urandom_range(gap_max) : 0;
+        else if (gap_max > 1 && $urandom_range(3) == 0) idle_clocks = $urandom_range(gap_max);
+        else idle_clocks = 0;
+      end
+      if (idle_clocks > 0 || beats_pending.size() == 0) begin
+        if (idle_clocks > 0) idle_clocks--;
+        cmd_tvalid <= 1'b0;
+        cmd_tlast  <= 1'b0;
+      end else begin
+        cmd_tvalid <= 1'b1;
+        cmd_tdata  <= beats_pending[0].data;
+        cmd_tlast  <= beats_pending[0].last;
+      end
     end
-    cmd_tvalid = 1'b0;
-    cmd_tlast  = 1'b0;
-    cmd_tdata  = {4{$urandom()}};
-  endtask
+  end
 
+  // Returns once the final beat has been accepted or dropped by a reset
   task automatic send(input bit [127:0] beats[$]);
-    #(DRIVE_SKEW);
-    idle_gap();
-    send_raw(beats);
+    int ticket;
+    foreach (beats[i]) begin
+      beat_t beat;
+      beat.data  = beats[i];
+      beat.first = (i == 0);
+      beat.last  = (i == beats.size() - 1);
+      beats_pending.push_back(beat);
+    end
+    packets_posted++;
+    ticket = packets_posted;
+    wait (packets_sent >= ticket);
   endtask
 
   // User-level commands

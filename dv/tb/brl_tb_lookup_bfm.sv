@@ -1,6 +1,7 @@
 // Lookup request driver and result backpressure
 // Tag arguments are int so that -1 can mean automatic
 /* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off BLKSEQ */
 module brl_tb_lookup_bfm
   import brl_ref_pkg::*;
 (
@@ -45,45 +46,68 @@ module brl_tb_lookup_bfm
 
   always @(posedge clk) res_ready <= ($urandom_range(99) < res_ready_percent);
 
-  function automatic bit [15:0] take_tag();
-    next_tag++;
-    return next_tag;
+  // Request queue
+  // Requests are taken at the rising edge and driven at the falling edge, so a request that a
+  // test posts in the same step as an acceptance still goes out on the next clock.
+  typedef struct packed {
+    acl_key_t  key;
+    bit [15:0] tag;
+  } request_t;
+
+  request_t pending[$];
+  int posted;
+  int served;
+  bit taken;
+
+  initial begin
+    posted = 0;
+    served = 0;
+    taken = 1'b0;
+  end
+
+  // Returns the ticket that served reaches once the request has been accepted or dropped
+  function automatic int post(input acl_key_t key, input int tag = -1);
+    request_t request;
+    request.key = key;
+    if (tag < 0) begin
+      next_tag++;
+      request.tag = next_tag;
+    end else begin
+      request.tag = 16'(tag);
+    end
+    pending.push_back(request);
+    posted++;
+    return posted;
   endfunction
 
-  // Inputs change a little after the clock edge, with blocking assignments. The simulator
-  // can drop the later of two nonblocking writes made across task calls in one time step.
-  localparam realtime DRIVE_SKEW = 0.1ns;
-
-  // Idle clocks before a request keep the offered load near load_percent
-  task automatic lookup(input bit [11:0] vrf, input bit fam, input bit [127:0] dst,
-                        input bit [127:0] src = '0, input bit [15:0] sport = '0,
-                        input bit [15:0] dport = '0, input bit [7:0] proto = '0,
-                        input bit [5:0] dscp = '0, input int tag = -1);
-    #(DRIVE_SKEW);
-    while ($urandom_range(
-        99
-    ) >= load_percent) begin
-      req_valid = 1'b0;
-      @(posedge clk);
-      #(DRIVE_SKEW);
+  // A reset drops the request on the bus, as the port accepts nothing in reset
+  always @(posedge clk) begin
+    if (req_valid && (req_ready || !rst_n)) begin
+      void'(pending.pop_front());
+      served++;
+      taken = 1'b1;
     end
-    req_valid = 1'b1;
-    req_vrf   = vrf;
-    req_fam   = fam;
-    req_dst   = dst;
-    req_src   = src;
-    req_sport = sport;
-    req_dport = dport;
-    req_proto = proto;
-    req_dscp  = dscp;
-    req_tag   = (tag < 0) ? take_tag() : 16'(tag);
-    do @(posedge clk); while (!req_ready && rst_n);
-    #(DRIVE_SKEW);
-    req_valid = 1'b0;
-  endtask
+  end
 
-  task automatic lookup_key(input acl_key_t key, input int tag = -1);
-    lookup(key.vrf, key.fam, key.dst, key.src, key.sport, key.dport, key.proto, key.dscp, tag);
-  endtask
+  // Idle clocks between requests keep the offered load near load_percent
+  always @(negedge clk) begin
+    if (!req_valid || taken) begin
+      taken = 1'b0;
+      if (pending.size() != 0 && $urandom_range(99) < load_percent) begin
+        req_valid <= 1'b1;
+        req_vrf   <= pending[0].key.vrf;
+        req_fam   <= pending[0].key.fam;
+        req_dst   <= pending[0].key.dst;
+        req_src   <= pending[0].key.src;
+        req_sport <= pending[0].key.sport;
+        req_dport <= pending[0].key.dport;
+        req_proto <= pending[0].key.proto;
+        req_dscp  <= pending[0].key.dscp;
+        req_tag   <= pending[0].tag;
+      end else begin
+        req_valid <= 1'b0;
+      end
+    end
+  end
 
 endmodule

@@ -1,5 +1,6 @@
 // Top-level tests, selected with +TEST=<name>
 // Tests pass int values into narrow fields and ignore unused bits of helper results, which is intended
+/* verilator lint_off DECLFILENAME */
 /* verilator lint_off WIDTHEXPAND */
 /* verilator lint_off WIDTHTRUNC */
 /* verilator lint_off UNUSEDSIGNAL */
@@ -20,58 +21,7 @@ module brl_tests;
   int route_probe_len[$];
   acl_key_t acl_probes[$];
 
-  // Reporting
-  function automatic void fail(string message);
-    local_errors++;
-    brl_tb.u_sb.fail(message);
-  endfunction
-
-  function automatic void check_equal(string what, longint seen, longint expected);
-    if (seen != expected) fail($sformatf("%s: seen 0x%0h, expected 0x%0h", what, seen, expected));
-  endfunction
-
-  // Address helpers
-  function automatic bit [127:0] v4(bit [7:0] a, bit [7:0] b, bit [7:0] c, bit [7:0] d);
-    return {96'b0, a, b, c, d};
-  endfunction
-
-  function automatic bit [127:0] random_addr();
-    return {$urandom(), $urandom(), $urandom(), $urandom()};
-  endfunction
-
-  // Keeps the prefix bits of addr and randomizes the rest
-  function automatic bit [127:0] inside_prefix(bit fam, bit [127:0] addr, int len);
-    bit [127:0] keep;
-    bit [127:0] noise;
-    noise = random_addr();
-    if (fam) begin
-      keep = addr_mask(len);
-      return (addr & keep) | (noise & ~keep);
-    end
-    keep = addr_mask(len) >> 96;
-    return {noise[127:32], (addr[31:0] & keep[31:0]) | (noise[31:0] & ~keep[31:0])};
-  endfunction
-
-  function automatic int realistic_len(bit fam);
-    int pick;
-    pick = $urandom_range(99);
-    if (!fam) begin
-      if (pick < 50) return 24;
-      if (pick < 80) return $urandom_range(23, 16);
-      if (pick < 86) return $urandom_range(15, 8);
-      if (pick < 99) return $urandom_range(32, 25);
-      return $urandom_range(7, 0);
-    end
-    if (pick < 40) return 48;
-    if (pick < 60) return $urandom_range(47, 32);
-    if (pick < 85) return $urandom_range(64, 49);
-    if (pick < 97) return 128;
-    return $urandom_range(31, 0);
-  endfunction
-
-  // Port servers
-  // One process per port calls the bus-functional model. A test call only queues its request
-  // and waits for its turn, so the model code is compiled once and not at every call site.
+  // Command server queue
   typedef struct packed {
     bit [7:0]   opcode;
     bit [11:0]  vrf;
@@ -88,20 +38,99 @@ module brl_tests;
     int         beats;
   } command_request_t;
 
-  typedef struct packed {
-    acl_key_t key;
-    int       tag;
-  } lookup_request_t;
-
   command_request_t command_requests[$];
   bit [127:0] raw_beats[$];
   int commands_queued;
   int commands_served;
-  lookup_request_t lookup_requests[$];
-  int lookups_queued;
-  int lookups_served;
 
-  task automatic command_server();
+  // Long test state
+  typedef struct {
+    bit [11:0]  vrf;
+    bit         fam;
+    int         len;
+    bit [127:0] pfx;
+    bit [19:0]  nh;
+  } table_route_t;
+
+  typedef struct packed {
+    bit [15:0] tag;
+    bit        route_hit;
+    bit [19:0] nh;
+    bit [7:0]  len;
+    bit        acl_hit;
+    bit [15:0] rule;
+    bit [3:0]  action;
+  } seen_result_t;
+
+  bit [11:0] table_vrfs[8];
+  bit [127:0] v4_blocks[8][32];
+  bit [127:0] v6_blocks[8][32];
+  bit route_used[route_key_t];
+  table_route_t table_routes[$];
+  bit acl_used[acl_id_t];
+
+  bit thin_on;
+  int thin_period;
+  bit capture_on;
+  seen_result_t captured[$];
+  acl_key_t probe_keys[$];
+  seen_result_t probe_expected[$];
+
+  // Helpers and tests are static methods, because Verilator inlines every module task and
+  // function at each call site and the test program then grows past what the compiler handles
+  // in a few minutes. A class method is compiled once.
+  class test_program;
+
+  // Reporting
+  static function automatic void fail(string message);
+    local_errors++;
+    brl_tb.u_sb.fail(message);
+  endfunction
+
+  static function automatic void check_equal(string what, longint seen, longint expected);
+    if (seen != expected) fail($sformatf("%s: seen 0x%0h, expected 0x%0h", what, seen, expected));
+  endfunction
+
+  // Address helpers
+  static function automatic bit [127:0] v4(bit [7:0] a, bit [7:0] b, bit [7:0] c, bit [7:0] d);
+    return {96'b0, a, b, c, d};
+  endfunction
+
+  static function automatic bit [127:0] random_addr();
+    return {$urandom(), $urandom(), $urandom(), $urandom()};
+  endfunction
+
+  // Keeps the prefix bits of addr and randomizes the rest
+  static function automatic bit [127:0] inside_prefix(bit fam, bit [127:0] addr, int len);
+    bit [127:0] keep;
+    bit [127:0] noise;
+    noise = random_addr();
+    if (fam) begin
+      keep = addr_mask(len);
+      return (addr & keep) | (noise & ~keep);
+    end
+    keep = addr_mask(len) >> 96;
+    return {noise[127:32], (addr[31:0] & keep[31:0]) | (noise[31:0] & ~keep[31:0])};
+  endfunction
+
+  static function automatic int realistic_len(bit fam);
+    int pick;
+    pick = $urandom_range(99);
+    if (!fam) begin
+      if (pick < 50) return 24;
+      if (pick < 80) return $urandom_range(23, 16);
+      if (pick < 86) return $urandom_range(15, 8);
+      if (pick < 99) return $urandom_range(32, 25);
+      return $urandom_range(7, 0);
+    end
+    if (pick < 40) return 48;
+    if (pick < 60) return $urandom_range(47, 32);
+    if (pick < 85) return $urandom_range(64, 49);
+    if (pick < 97) return 128;
+    return $urandom_range(31, 0);
+  endfunction
+
+  static task automatic command_server();
     forever begin
       command_request_t request;
       bit [127:0] beats[$];
@@ -134,18 +163,7 @@ module brl_tests;
     end
   endtask
 
-  task automatic lookup_server();
-    forever begin
-      lookup_request_t request;
-      wait (lookup_requests.size() != 0);
-      request = lookup_requests[0];
-      brl_tb.u_lookup.lookup_key(request.key, request.tag);
-      void'(lookup_requests.pop_front());
-      lookups_served++;
-    end
-  endtask
-
-  task automatic queue_command(input command_request_t request);
+  static task automatic queue_command(input command_request_t request);
     int ticket;
     command_requests.push_back(request);
     commands_queued++;
@@ -153,7 +171,7 @@ module brl_tests;
     wait (commands_served >= ticket);
   endtask
 
-  task automatic route_add(input bit [11:0] vrf, input bit [127:0] pfx, input int len,
+  static task automatic route_add(input bit [11:0] vrf, input bit [127:0] pfx, input int len,
                            input bit [19:0] nh, input bit fam = V4);
     command_request_t request;
     request = '0;
@@ -166,7 +184,7 @@ module brl_tests;
     queue_command(request);
   endtask
 
-  task automatic route_del(input bit [11:0] vrf, input bit [127:0] pfx, input int len,
+  static task automatic route_del(input bit [11:0] vrf, input bit [127:0] pfx, input int len,
                            input bit fam = V4);
     command_request_t request;
     request = '0;
@@ -178,7 +196,7 @@ module brl_tests;
     queue_command(request);
   endtask
 
-  task automatic acl_stage(input int tuple, input acl_key_t key, input acl_mask_t mask,
+  static task automatic acl_stage(input int tuple, input acl_key_t key, input acl_mask_t mask,
                            input bit [15:0] prio, input bit [15:0] rule, input bit [3:0] action);
     command_request_t request;
     request = '0;
@@ -192,7 +210,7 @@ module brl_tests;
     queue_command(request);
   endtask
 
-  task automatic acl_stage_del(input int tuple, input acl_key_t key, input acl_mask_t mask);
+  static task automatic acl_stage_del(input int tuple, input acl_key_t key, input acl_mask_t mask);
     command_request_t request;
     request = '0;
     request.opcode = OP_ACL_DEL;
@@ -202,7 +220,7 @@ module brl_tests;
     queue_command(request);
   endtask
 
-  task automatic acl_commit();
+  static task automatic acl_commit();
     command_request_t request;
     request = '0;
     request.opcode = OP_ACL_COMMIT;
@@ -210,7 +228,7 @@ module brl_tests;
   endtask
 
   // Opcode zero in the request means the beats wait in raw_beats
-  task automatic send_raw(input bit [127:0] beats[$]);
+  static task automatic send_raw(input bit [127:0] beats[$]);
     command_request_t request;
     request = '0;
     request.beats = beats.size();
@@ -218,18 +236,13 @@ module brl_tests;
     queue_command(request);
   endtask
 
-  task automatic lookup_key(input acl_key_t key, input int tag = -1);
-    lookup_request_t request;
+  static task automatic lookup_key(input acl_key_t key, input int tag = -1);
     int ticket;
-    request.key = key;
-    request.tag = tag;
-    lookup_requests.push_back(request);
-    lookups_queued++;
-    ticket = lookups_queued;
-    wait (lookups_served >= ticket);
+    ticket = brl_tb.u_lookup.post(key, tag);
+    wait (brl_tb.u_lookup.served >= ticket);
   endtask
 
-  task automatic lookup(input bit [11:0] vrf, input bit fam, input bit [127:0] dst,
+  static task automatic lookup(input bit [11:0] vrf, input bit fam, input bit [127:0] dst,
                         input bit [127:0] src = '0, input bit [15:0] sport = '0,
                         input bit [15:0] dport = '0, input bit [7:0] proto = '0,
                         input bit [5:0] dscp = '0, input int tag = -1);
@@ -245,7 +258,7 @@ module brl_tests;
     lookup_key(key, tag);
   endtask
 
-  function automatic void add_route_probe(bit [11:0] vrf, bit fam, bit [127:0] pfx, int len);
+  static function automatic void add_route_probe(bit [11:0] vrf, bit fam, bit [127:0] pfx, int len);
     acl_key_t key;
     key = '0;
     key.vrf = vrf;
@@ -260,19 +273,19 @@ module brl_tests;
   endfunction
 
   // Registers
-  task automatic reg_read(input bit [11:0] addr, output bit [31:0] data);
+  static task automatic reg_read(input bit [11:0] addr, output bit [31:0] data);
     bit [1:0] resp;
     brl_tb.u_axil.read(addr, data, resp);
     if (resp != 2'b00) fail($sformatf("read of 0x%03h answered %0d", addr, resp));
   endtask
 
-  task automatic reg_expect(input bit [11:0] addr, input bit [31:0] expected, input string name);
+  static task automatic reg_expect(input bit [11:0] addr, input bit [31:0] expected, input string name);
     bit [31:0] data;
     reg_read(addr, data);
     check_equal(name, data, expected);
   endtask
 
-  task automatic reg_write(input bit [11:0] addr, input bit [31:0] data,
+  static task automatic reg_write(input bit [11:0] addr, input bit [31:0] data,
                            input bit [3:0] strb = 4'hF);
     bit [1:0] resp;
     bit [1:0] expected;
@@ -285,7 +298,7 @@ module brl_tests;
   endtask
 
   // Start, drain and end
-  task automatic wait_init();
+  static task automatic wait_init();
     bit [31:0] status;
     int polls;
     polls = 0;
@@ -297,36 +310,36 @@ module brl_tests;
     if (!status[0]) fail($sformatf("STATUS.init_done never set, STATUS 0x%08h", status));
   endtask
 
-  task automatic start();
+  static task automatic start();
     brl_tb.reset_pulse(8);
     wait_init();
   endtask
 
-  task automatic wait_commands();
+  static task automatic wait_commands();
     while (brl_tb.u_sb.completed_seq != brl_tb.u_sb.accepted_seq || command_requests.size() != 0)
       @(posedge brl_tb.clk);
   endtask
 
-  task automatic drain();
+  static task automatic drain();
     wait_commands();
-    while (lookup_requests.size() != 0 || brl_tb.u_sb.waiting.size() != 0 ||
+    while (brl_tb.u_lookup.pending.size() != 0 || brl_tb.u_sb.waiting.size() != 0 ||
            brl_tb.u_sb.checks.size() != 0)
       @(posedge brl_tb.clk);
     repeat (4) @(posedge brl_tb.clk);
   endtask
 
-  function automatic int last_seq();
+  static function automatic int last_seq();
     return brl_tb.u_sb.accepted_seq;
   endfunction
 
-  task automatic expect_status(input int seq, input bit [3:0] status, input string what);
+  static task automatic expect_status(input int seq, input bit [3:0] status, input string what);
     while (brl_tb.u_sb.completed_seq < seq) @(posedge brl_tb.clk);
     if (!brl_tb.u_sb.status_of_seq.exists(seq)) fail($sformatf("%s: no completion", what));
     else check_equal({what, " status"}, brl_tb.u_sb.status_of_seq[seq], status);
   endtask
 
   // Directed lookup with a hand-written expectation on top of the scoreboard
-  task automatic expect_route(input bit [11:0] vrf, input bit fam, input bit [127:0] dst,
+  static task automatic expect_route(input bit [11:0] vrf, input bit fam, input bit [127:0] dst,
                               input bit hit, input bit [19:0] nh, input int len);
     bit [15:0] tag;
     directed_tag++;
@@ -351,7 +364,7 @@ module brl_tests;
            ));
   endtask
 
-  task automatic expect_acl(input acl_key_t key, input bit hit, input bit [15:0] rule,
+  static task automatic expect_acl(input acl_key_t key, input bit hit, input bit [15:0] rule,
                             input bit [3:0] action);
     bit [15:0] tag;
     directed_tag++;
@@ -375,11 +388,14 @@ module brl_tests;
   endtask
 
   // Background lookups near the prefixes and rules in use
-  task automatic lookup_stream();
+  static task automatic lookup_stream();
     while (!stream_stop) begin
       int pick;
       acl_key_t key;
-      wait (lookup_requests.size() == 0);
+      if (brl_tb.u_lookup.pending.size() >= 2) begin
+        @(posedge brl_tb.clk);
+        continue;
+      end
       pick = $urandom_range(99);
       if (acl_probes.size() != 0 && (pick < 40 || route_probes.size() == 0)) begin
         key = acl_probes[$urandom_range(acl_probes.size()-1)];
@@ -399,13 +415,13 @@ module brl_tests;
         key.dst = random_addr();
       end
       if ($urandom_range(199) == 0) key.vrf = 12'(NUM_VRF + $urandom_range(4095 - NUM_VRF));
-      lookup_key(key);
+      void'(brl_tb.u_lookup.post(key));
     end
   endtask
 
   // Processor time of this simulation from the host, for the speed line. Fields 14 and 15 of
   // /proc/self/stat are user and system time in clock ticks of 10 ms.
-  function automatic real cpu_seconds();
+  static function automatic real cpu_seconds();
     int fd;
     int fields;
     int number;
@@ -422,7 +438,7 @@ module brl_tests;
   endfunction
 
   // Seconds since boot from the host, for the wall-clock time of the run
-  function automatic real wall_seconds();
+  static function automatic real wall_seconds();
     int fd;
     real uptime;
     fd = $fopen("/proc/uptime", "r");
@@ -432,7 +448,7 @@ module brl_tests;
     return uptime;
   endfunction
 
-  task automatic finish();
+  static task automatic finish();
     real cpu;
     real wall;
     drain();
@@ -467,23 +483,22 @@ module brl_tests;
   `include "brl_tests_acl.svh"
   `include "brl_tests_port.svh"
 
+  endclass
+
   // Dispatch
   initial begin
     local_errors = 0;
     stream_stop = 1'b0;
     commands_queued = 0;
     commands_served = 0;
-    lookups_queued = 0;
-    lookups_served = 0;
     directed_tag = '0;
     seed = 1;
-    cpu_start = cpu_seconds();
-    wall_start = wall_seconds();
+    cpu_start = test_program::cpu_seconds();
+    wall_start = test_program::wall_seconds();
     void'($value$plusargs("SEED=%d", seed));
     process::self().srandom(seed);
     fork
-      command_server();
-      lookup_server();
+      test_program::command_server();
     join_none
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "init_regs";
     $display("test %s seed %0d build %s", test_name, seed, LARGE_BUILD ? "large" : "small");
@@ -496,16 +511,15 @@ module brl_tests;
     end
   end
 
-  // Every test runs in its own process, so that the compiler sees one test per function
-  // instead of the whole test program inlined into one.
+  // One process per test
 `define BRL_TEST(name) \
   initial begin \
     wait (test_selected); \
     if (test_name == `"name`") begin \
       test_claimed = 1'b1; \
       process::self().srandom(seed); \
-      test_``name(); \
-      finish(); \
+      test_program::test_``name(); \
+      test_program::finish(); \
     end \
   end
 

@@ -1,6 +1,6 @@
 // ACL tests
 
-function automatic acl_mask_t make_mask(bit vrf_exact, int src_len, int dst_len, int sport_len,
+static function automatic acl_mask_t make_mask(bit vrf_exact, int src_len, int dst_len, int sport_len,
                                         int dport_len, bit proto_exact, bit dscp_exact);
   acl_mask_t mask;
   mask.vrf_exact = vrf_exact;
@@ -13,7 +13,7 @@ function automatic acl_mask_t make_mask(bit vrf_exact, int src_len, int dst_len,
   return mask;
 endfunction
 
-function automatic acl_key_t make_key(bit [11:0] vrf, bit fam, bit [127:0] src, bit [127:0] dst,
+static function automatic acl_key_t make_key(bit [11:0] vrf, bit fam, bit [127:0] src, bit [127:0] dst,
                                       bit [15:0] sport, bit [15:0] dport, bit [7:0] proto,
                                       bit [5:0] dscp);
   acl_key_t key;
@@ -28,7 +28,7 @@ function automatic acl_key_t make_key(bit [11:0] vrf, bit fam, bit [127:0] src, 
   return key;
 endfunction
 
-function automatic acl_key_t random_v4_key();
+static function automatic acl_key_t random_v4_key();
   return make_key(
       12'($urandom_range(
           NUM_VRF - 1
@@ -47,7 +47,7 @@ function automatic acl_key_t random_v4_key();
   );
 endfunction
 
-task automatic test_acl_basic();
+static task automatic test_acl_basic();
   acl_mask_t mask_v4;
   acl_mask_t mask_any;
   acl_mask_t mask_wide;
@@ -214,7 +214,7 @@ task automatic test_acl_basic();
 endtask
 
 // Fill to rated capacity, then past it into displacement, the stash and table full
-task automatic test_acl_fill();
+static task automatic test_acl_fill();
   int tuples;
   int rule_index;
   acl_mask_t masks[16];
@@ -312,7 +312,7 @@ task automatic test_acl_fill();
   check_acl_counts();
 endtask
 
-task automatic check_acl_counts();
+static task automatic check_acl_counts();
   bit [31:0] status;
   int polls;
   wait_commands();
@@ -332,7 +332,7 @@ task automatic check_acl_counts();
 endtask
 
 // ACL insert cost between 40% and 50% table load
-task automatic test_perf_acl();
+static task automatic test_perf_acl();
   acl_mask_t mask;
   int tuples;
   longint clocks;
@@ -383,14 +383,14 @@ task automatic test_perf_acl();
 endtask
 
 // Lookup of one key against the model's active version, checked when its result returns
-task automatic expect_acl_model(input acl_key_t key);
+static task automatic expect_acl_model(input acl_key_t key);
   seen_result_t expected;
   expected = acl_expectation(key);
   expect_acl(key, expected.acl_hit, expected.rule, expected.action);
 endtask
 
 // Commits right behind stage writes that wait for the forced bubble
-task automatic test_acl_commit_behind_stage();
+static task automatic test_acl_commit_behind_stage();
   int rounds;
   int rule_index;
   int checked;

@@ -1,39 +1,7 @@
 // Long tests of update cost, capacity and allocator fragmentation
 
-typedef struct {
-  bit [11:0]  vrf;
-  bit         fam;
-  int         len;
-  bit [127:0] pfx;
-  bit [19:0]  nh;
-} table_route_t;
-
-typedef struct packed {
-  bit [15:0] tag;
-  bit        route_hit;
-  bit [19:0] nh;
-  bit [7:0]  len;
-  bit        acl_hit;
-  bit [15:0] rule;
-  bit [3:0]  action;
-} seen_result_t;
-
-bit [11:0] table_vrfs[8];
-bit [127:0] v4_blocks[8][32];
-bit [127:0] v6_blocks[8][32];
-bit route_used[route_key_t];
-table_route_t table_routes[$];
-bit acl_used[acl_id_t];
-
-bit thin_on;
-int thin_period;
-bit capture_on;
-seen_result_t captured[$];
-acl_key_t probe_keys[$];
-seen_result_t probe_expected[$];
-
 // Table generators
-function automatic void table_setup();
+static function automatic void table_setup();
   table_vrfs = '{0, 1, 2, 7, 100, 200, NUM_VRF / 2 + 3, NUM_VRF - 1};
   foreach (v4_blocks[v, b]) begin
     v4_blocks[v][b] = {96'b0, 8'($urandom_range(223, 1)), 4'($urandom()), 20'b0};
@@ -41,7 +9,7 @@ function automatic void table_setup();
   end
 endfunction
 
-function automatic int mixed_len(bit fam);
+static function automatic int mixed_len(bit fam);
   int pick;
   pick = $urandom_range(99);
   if (!fam) begin
@@ -53,13 +21,13 @@ function automatic int mixed_len(bit fam);
   return $urandom_range(64, 32);
 endfunction
 
-function automatic bit [127:0] prefix_bits(bit fam, bit [127:0] addr, int len);
+static function automatic bit [127:0] prefix_bits(bit fam, bit [127:0] addr, int len);
   return fam ? (addr & addr_mask(len)) : (addr & (addr_mask(len) >> 96));
 endfunction
 
 // IPv4 prefixes fall in 32 /12 blocks per VRF and IPv6 prefixes in 32 /32 blocks, so that
 // upper nodes are shared the way they are in real tables.
-function automatic table_route_t fresh_route(bit fam);
+static function automatic table_route_t fresh_route(bit fam);
   table_route_t route;
   route_key_t key;
   int v;
@@ -80,11 +48,11 @@ function automatic table_route_t fresh_route(bit fam);
   return route;
 endfunction
 
-function automatic bit tuple_is_v6(int tuple);
+static function automatic bit tuple_is_v6(int tuple);
   return (tuple % 8 == 3) || (tuple % 8 == 5) || (tuple % 8 == 7);
 endfunction
 
-function automatic acl_mask_t tuple_mask_for(int tuple);
+static function automatic acl_mask_t tuple_mask_for(int tuple);
   acl_mask_t mask;
   case (tuple % 8)
     0: mask = make_mask(1, 32, 32, 16, 16, 1, 0);
@@ -104,7 +72,7 @@ function automatic acl_mask_t tuple_mask_for(int tuple);
   return mask;
 endfunction
 
-function automatic acl_key_t fresh_rule_key(int tuple);
+static function automatic acl_key_t fresh_rule_key(int tuple);
   acl_key_t key;
   acl_id_t id;
   bit fam;
@@ -134,11 +102,11 @@ function automatic acl_key_t fresh_rule_key(int tuple);
 endfunction
 
 // Table commands
-task automatic table_add(input table_route_t route);
+static task automatic table_add(input table_route_t route);
   route_add(.vrf(route.vrf), .pfx(route.pfx), .len(route.len), .nh(route.nh), .fam(route.fam));
 endtask
 
-task automatic table_delete_random();
+static task automatic table_delete_random();
   int index;
   table_route_t route;
   index = $urandom_range(table_routes.size() - 1);
@@ -149,7 +117,7 @@ task automatic table_delete_random();
   route_del(.vrf(route.vrf), .pfx(route.pfx), .len(route.len), .fam(route.fam));
 endtask
 
-task automatic progress(input string what, input int done);
+static task automatic progress(input string what, input int done);
   if (done % 8192 == 0)
     $display(
         "%s: %0d issued, %0d completed, clock %0d, %0d table full",
@@ -164,7 +132,7 @@ endtask
 // Sampled model check
 // Every result still has its tag, order and latency checked by the scoreboard. Only the
 // model comparison is thinned, by dropping the newest pending check before it is compared.
-task automatic thin_checks();
+static task automatic thin_checks();
   int seen;
   seen = brl_tb.u_sb.results_seen;
   forever begin
@@ -178,7 +146,7 @@ task automatic thin_checks();
   end
 endtask
 
-task automatic capture_results();
+static task automatic capture_results();
   forever begin
     @(posedge brl_tb.clk);
     if (capture_on && brl_tb.res_valid && brl_tb.res_ready) begin
@@ -195,7 +163,7 @@ task automatic capture_results();
   end
 endtask
 
-task automatic start_long(input int default_period);
+static task automatic start_long(input int default_period);
   start();
   thin_period = default_period;
   void'($value$plusargs("SAMPLE=%d", thin_period));
@@ -214,21 +182,21 @@ task automatic start_long(input int default_period);
            thin_period);
 endtask
 
-task automatic stream_on();
+static task automatic stream_on();
   stream_stop = 1'b0;
   fork
     lookup_stream();
   join_none
 endtask
 
-task automatic stream_off();
+static task automatic stream_off();
   stream_stop = 1'b1;
   drain();
 endtask
 
 // Probe pass over probe_keys
 // The route or ACL fields of every result are compared with probe_expected, in order.
-task automatic run_probes(input string what, input bit check_route, input bit check_acl);
+static task automatic run_probes(input string what, input bit check_route, input bit check_acl);
   int wrong;
   int idle;
   int load;
@@ -295,7 +263,7 @@ task automatic run_probes(input string what, input bit check_route, input bit ch
   $display("%s: %0d lookups, %0d wrong", what, probe_keys.size(), wrong);
 endtask
 
-function automatic seen_result_t route_expectation(bit [11:0] vrf, bit fam, bit [127:0] dst);
+static function automatic seen_result_t route_expectation(bit [11:0] vrf, bit fam, bit [127:0] dst);
   seen_result_t  expected;
   route_answer_t answer;
   answer = route_answer(vrf, fam, dst, brl_tb.u_sb.completed_seq);
@@ -306,7 +274,7 @@ function automatic seen_result_t route_expectation(bit [11:0] vrf, bit fam, bit 
   return expected;
 endfunction
 
-function automatic seen_result_t acl_expectation(acl_key_t key);
+static function automatic seen_result_t acl_expectation(acl_key_t key);
   seen_result_t expected;
   acl_answer_t  answer;
   answer = acl_answer(acl_active_set, key, brl_tb.u_sb.default_action);
@@ -317,7 +285,7 @@ function automatic seen_result_t acl_expectation(acl_key_t key);
   return expected;
 endfunction
 
-function automatic acl_key_t route_probe_key(table_route_t route);
+static function automatic acl_key_t route_probe_key(table_route_t route);
   acl_key_t key;
   key = '0;
   key.vrf = route.vrf;
@@ -327,7 +295,7 @@ function automatic acl_key_t route_probe_key(table_route_t route);
 endfunction
 
 // Every route of table_routes against the model
-function automatic void probe_table_routes();
+static function automatic void probe_table_routes();
   probe_keys.delete();
   probe_expected.delete();
   foreach (table_routes[i]) begin
@@ -338,7 +306,7 @@ function automatic void probe_table_routes();
   end
 endfunction
 
-task automatic print_free_words(input string what);
+static task automatic print_free_words(input string what);
   string free_line;
   string class_line;
   bit [31:0] data;
@@ -354,14 +322,14 @@ task automatic print_free_words(input string what);
   $display("%s: largest free class L0..L15 and result bank:%s", what, class_line);
 endtask
 
-task automatic check_route_counts();
+static task automatic check_route_counts();
   reg_expect(REG_ROUTES_V4, route_count_v4, "ROUTES_V4");
   reg_expect(REG_ROUTES_V6, route_count_v6, "ROUTES_V6");
   reg_expect(REG_HOST_ROUTES, host_count, "HOST_ROUTES");
 endtask
 
 // Route command cost on a loaded table
-task automatic test_perf_route_mix();
+static task automatic test_perf_route_mix();
   int prefixes;
   int stream_count;
   int single_count;
@@ -474,7 +442,7 @@ task automatic test_perf_route_mix();
 endtask
 
 // One stage add of a fresh rule, round robin over the tuples
-task automatic stage_next_rule(inout int rule_index);
+static task automatic stage_next_rule(inout int rule_index);
   int tuple;
   tuple = (rule_index - 1) % NUM_TUPLES;
   acl_stage(.tuple(tuple), .key(fresh_rule_key(tuple)), .mask(tuple_mask_for(tuple)),
@@ -484,7 +452,7 @@ task automatic stage_next_rule(inout int rule_index);
 endtask
 
 // Cleanup time after a commit, seen as the wait of the next ACL command
-task automatic measure_cleanup(input int batch, inout int rule_index);
+static task automatic measure_cleanup(input int batch, inout int rule_index);
   longint commit_done;
   int seq;
   for (int i = 0; i < batch; i++) stage_next_rule(rule_index);
@@ -500,7 +468,7 @@ task automatic measure_cleanup(input int batch, inout int rule_index);
 endtask
 
 // ACL insert latency between 45% and 50% table load
-task automatic test_perf_acl_load();
+static task automatic test_perf_acl_load();
   int slots;
   int fill;
   int rule_index;
@@ -552,7 +520,7 @@ task automatic test_perf_acl_load();
 endtask
 
 // IPv6 host routes at rated capacity
-task automatic test_cap_host();
+static task automatic test_cap_host();
   int target;
   int v;
   longint load_start;
@@ -609,7 +577,7 @@ task automatic test_cap_host();
 endtask
 
 // ACL rules at rated capacity over every tuple
-task automatic test_cap_acl();
+static task automatic test_cap_acl();
   int rule_index;
   int own;
   acl_key_t keys[$];
@@ -661,7 +629,7 @@ task automatic test_cap_acl();
 endtask
 
 // IPv6 /48s alone in their nodes, then IPv4 toward the rated 256K
-task automatic test_cap_v6_48();
+static task automatic test_cap_v6_48();
   int v6_target;
   int v4_target;
   int v4_added;
@@ -737,7 +705,7 @@ task automatic test_cap_v6_48();
 endtask
 
 // One /24 added and deleted next to a sibling in the same level-5 node
-task automatic test_route_flap();
+static task automatic test_route_flap();
   int flaps;
   longint flap_start;
 
@@ -774,7 +742,7 @@ task automatic test_route_flap();
 endtask
 
 // Sixteen /24s in each of 1,024 level-5 nodes, added in rotation
-task automatic test_rotated_fill();
+static task automatic test_rotated_fill();
   int nodes;
   int seq_of[$];
   int first_full;
@@ -828,7 +796,7 @@ task automatic test_rotated_fill();
 endtask
 
 // Bank sizes from the free counts of an empty table, in whole pages
-task automatic read_bank_sizes();
+static task automatic read_bank_sizes();
   bit [31:0] data;
   for (int bank = 0; bank <= RESULT_BANK; bank++) begin
     reg_read(REG_FREE_WORDS + 12'(4 * bank), data);
@@ -838,7 +806,7 @@ task automatic read_bank_sizes();
 endtask
 
 // Drops routes whose add was answered table full
-task automatic forget_absent_routes();
+static task automatic forget_absent_routes();
   table_route_t kept[$];
   wait_commands();
   foreach (table_routes[i]) begin
@@ -852,7 +820,7 @@ task automatic forget_absent_routes();
 endtask
 
 // A table held near 90% of the result bank by random adds and deletes
-task automatic test_route_churn();
+static task automatic test_route_churn();
   int commands;
   int target;
   int first_full_used;
@@ -917,7 +885,7 @@ task automatic test_route_churn();
 endtask
 
 // Rated route capacity in random order: 256K IPv4 and 64K IPv6 /48s alone in their nodes
-task automatic test_cap_routes();
+static task automatic test_cap_routes();
   int v4_target;
   int v6_target;
   int v4_added;

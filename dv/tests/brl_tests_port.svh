@@ -1,6 +1,6 @@
 // Register, command framing, timing and reset tests
 
-task automatic test_init_regs();
+static task automatic test_init_regs();
   bit [31:0] data;
   bit [11:0] read_only[$];
   bit [11:0] unlisted[$];
@@ -154,7 +154,7 @@ task automatic test_init_regs();
 endtask
 
 // Beats of a well-formed command of each opcode
-function automatic void good_beats(ref bit [127:0] beats[$], input bit [7:0] opcode,
+static function automatic void good_beats(ref bit [127:0] beats[$], input bit [7:0] opcode,
                                    input bit [15:0] tag);
   acl_key_t key;
   key = make_key(30, V4, v4(1, 2, 3, 4), v4(5, 6, 7, 8), 100, 200, 6, 0);
@@ -171,7 +171,7 @@ function automatic void good_beats(ref bit [127:0] beats[$], input bit [7:0] opc
   endcase
 endfunction
 
-task automatic good_command_works(input int index);
+static task automatic good_command_works(input int index);
   int seq;
   route_add(.vrf(20), .pfx(v4(10, 20, 8'(index), 0)), .len(24), .nh(20'(index)));
   seq = last_seq();
@@ -179,7 +179,7 @@ task automatic good_command_works(input int index);
   expect_route(20, V4, v4(10, 20, 8'(index), 1), 1, 20'(index), 24);
 endtask
 
-task automatic test_cmd_errors();
+static task automatic test_cmd_errors();
   bit [127:0] beats[$];
   bit [7:0] opcodes[$];
   acl_key_t key;
@@ -319,7 +319,7 @@ task automatic test_cmd_errors();
 endtask
 
 // Route and ACL commands without pause until stream_stop
-task automatic update_stream();
+static task automatic update_stream();
   acl_mask_t mask;
   acl_key_t rules[$];
   acl_key_t routes[$];
@@ -355,7 +355,7 @@ task automatic update_stream();
   end
 endtask
 
-task automatic offered_lookups(input int count);
+static task automatic offered_lookups(input int count);
   for (int i = 0; i < count; i++) begin
     if (route_probes.size() != 0 && i % 2 == 0) lookup_stream_once();
     else if (acl_probes.size() != 0 && i % 4 == 1)
@@ -364,7 +364,7 @@ task automatic offered_lookups(input int count);
   end
 endtask
 
-task automatic wait_engines_idle();
+static task automatic wait_engines_idle();
   bit [31:0] status;
   int polls;
   wait_commands();
@@ -377,7 +377,7 @@ task automatic wait_engines_idle();
     fail($sformatf("engines still busy, STATUS 0x%08h", status));
 endtask
 
-task automatic test_latency_throughput();
+static task automatic test_latency_throughput();
   bit [31:0] bubbles;
   int count;
 
@@ -457,7 +457,7 @@ task automatic test_latency_throughput();
 endtask
 
 // Traffic on every port, stopped by a reset
-task automatic traffic_start();
+static task automatic traffic_start();
   brl_tb.u_lookup.res_ready_percent = 30;
   brl_tb.u_cmd.cpl_ready_percent = 50;
   stream_stop = 1'b0;
@@ -467,12 +467,12 @@ task automatic traffic_start();
   join_none
 endtask
 
-task automatic traffic_quiet();
+static task automatic traffic_quiet();
   brl_tb.u_lookup.res_ready_percent = 100;
   brl_tb.u_cmd.cpl_ready_percent = 100;
 endtask
 
-task automatic traffic_then_reset(input int clocks);
+static task automatic traffic_then_reset(input int clocks);
   traffic_start();
   repeat (clocks) @(posedge brl_tb.clk);
   stream_stop = 1'b1;
@@ -481,7 +481,7 @@ task automatic traffic_then_reset(input int clocks);
   traffic_quiet();
 endtask
 
-task automatic test_reset_traffic();
+static task automatic test_reset_traffic();
   bit [11:0] counters[$];
   bit [31:0] data;
   int seq;

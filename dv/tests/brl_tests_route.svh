@@ -1,6 +1,6 @@
 // Route table tests
 
-task automatic test_route_directed();
+static task automatic test_route_directed();
   bit [127:0] v6_base;
   int seq;
 
@@ -107,7 +107,7 @@ task automatic test_route_directed();
   repeat (400) lookup_stream_once();
 endtask
 
-task automatic lookup_stream_once();
+static task automatic lookup_stream_once();
   acl_key_t key;
   int index;
   index = $urandom_range(route_probes.size() - 1);
@@ -115,7 +115,7 @@ task automatic lookup_stream_once();
   lookup(key.vrf, key.fam, inside_prefix(key.fam, key.dst, route_probe_len[index]));
 endtask
 
-task automatic test_route_delete_corner();
+static task automatic test_route_delete_corner();
   bit [127:0] v6_host;
 
   start();
@@ -217,7 +217,7 @@ task automatic test_route_delete_corner();
   stream_stop = 1'b1;
 endtask
 
-task automatic test_route_grow_race();
+static task automatic test_route_grow_race();
   int order[$];
 
   start();
@@ -260,7 +260,7 @@ task automatic test_route_grow_race();
   stream_stop = 1'b1;
 endtask
 
-task automatic test_v4_v6_host_alias();
+static task automatic test_v4_v6_host_alias();
   start();
   route_add(.vrf(12), .pfx(v4(10, 1, 0, 0)), .len(16), .nh(20'h00042));
   route_add(.vrf(12), .pfx(128'h0A01_0203 << 96), .len(128), .nh(20'h00077), .fam(V6));
@@ -273,7 +273,7 @@ task automatic test_v4_v6_host_alias();
 endtask
 
 // Random adds and deletes with about half of the adds later removed
-task automatic test_route_random();
+static task automatic test_route_random();
   int commands;
   acl_key_t added[$];
   int added_len[$];
@@ -322,7 +322,7 @@ task automatic test_route_random();
 endtask
 
 // Route command cost on a loaded table, large build
-task automatic test_perf_route();
+static task automatic test_perf_route();
   int prefixes;
   int measured;
   longint start_cycle;
