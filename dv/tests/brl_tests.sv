@@ -4,6 +4,7 @@
 /* verilator lint_off WIDTHEXPAND */
 /* verilator lint_off WIDTHTRUNC */
 /* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off BLKSEQ */
 module brl_tests;
   import brl_ref_pkg::*;
 
@@ -484,6 +485,33 @@ module brl_tests;
   `include "brl_tests_port.svh"
 
   endclass
+
+  // Sampled model check
+  // Every result still has its tag, order and latency checked by the scoreboard. Only the
+  // model comparison is thinned, by dropping the newest pending check before it is compared.
+  int thin_seen;
+
+  always @(negedge brl_tb.clk) begin
+    if (thin_on && thin_period > 1 && brl_tb.u_sb.results_seen != thin_seen &&
+        brl_tb.u_sb.checks.size() != 0 && $urandom_range(thin_period - 1) != 0)
+      void'(brl_tb.u_sb.checks.pop_back());
+    thin_seen = brl_tb.u_sb.results_seen;
+  end
+
+  // Probe results in order
+  always @(posedge brl_tb.clk) begin
+    if (capture_on && brl_tb.res_valid && brl_tb.res_ready) begin
+      seen_result_t result;
+      result.tag = brl_tb.res_tag;
+      result.route_hit = brl_tb.res_route_hit;
+      result.nh = brl_tb.res_nh;
+      result.len = brl_tb.res_len;
+      result.acl_hit = brl_tb.res_acl_hit;
+      result.rule = brl_tb.res_rule;
+      result.action = brl_tb.res_action;
+      captured.push_back(result);
+    end
+  end
 
   // Dispatch
   initial begin

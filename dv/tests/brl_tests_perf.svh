@@ -129,40 +129,6 @@ static task automatic progress(input string what, input int done);
     );
 endtask
 
-// Sampled model check
-// Every result still has its tag, order and latency checked by the scoreboard. Only the
-// model comparison is thinned, by dropping the newest pending check before it is compared.
-static task automatic thin_checks();
-  int seen;
-  seen = brl_tb.u_sb.results_seen;
-  forever begin
-    @(negedge brl_tb.clk);
-    if (thin_on && thin_period > 1 && brl_tb.u_sb.results_seen != seen &&
-        brl_tb.u_sb.checks.size() != 0 && $urandom_range(
-            thin_period - 1
-        ) != 0)
-      void'(brl_tb.u_sb.checks.pop_back());
-    seen = brl_tb.u_sb.results_seen;
-  end
-endtask
-
-static task automatic capture_results();
-  forever begin
-    @(posedge brl_tb.clk);
-    if (capture_on && brl_tb.res_valid && brl_tb.res_ready) begin
-      seen_result_t result;
-      result.tag = brl_tb.res_tag;
-      result.route_hit = brl_tb.res_route_hit;
-      result.nh = brl_tb.res_nh;
-      result.len = brl_tb.res_len;
-      result.acl_hit = brl_tb.res_acl_hit;
-      result.rule = brl_tb.res_rule;
-      result.action = brl_tb.res_action;
-      captured.push_back(result);
-    end
-  end
-endtask
-
 static task automatic start_long(input int default_period);
   start();
   thin_period = default_period;
@@ -174,10 +140,6 @@ static task automatic start_long(input int default_period);
   brl_tb.u_lookup.load_percent = 90;
   brl_tb.u_lookup.res_ready_percent = 100;
   table_setup();
-  fork
-    thin_checks();
-    capture_results();
-  join_none
   $display("model check: 1 in %0d results while updates stream, every result in probe passes",
            thin_period);
 endtask
