@@ -38,8 +38,7 @@ record() {
 }
 
 # One Verilator build; its status lands in <dir>.ok or <dir>.failed. Every
-# file is compiled with optimization. The test program keeps each test in its
-# own process, so no generated function grows past what gcc handles at -O2.
+# file is compiled with optimization.
 build() {
   local dir=$1 top=$2 jobs=$3
   shift 3
