@@ -18,5 +18,6 @@ rtl/brl_alloc_bank.sv
 rtl/brl_alloc.sv
 dv/sva/brl_alloc_chk.sv
 dv/sva/brl_lpm_upd_chk.sv
+dv/sva/brl_lpm_plan_chk.sv
 dv/unit/lpm_upd/tb_route_banks.sv
 dv/unit/lpm_upd/tb_lpm_upd.sv
