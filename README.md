@@ -9,11 +9,11 @@ per level) with IPv6 /128 host routes in a two-way hash, and ACL rules in up to
 through the lookups' idle bank slots without stalling or corrupting a lookup.
 
 ```
- cmd AXIS 128b ──► brl_cmd ──► route cmds ──► brl_lpm_upd ◄──► brl_alloc
- AXI4-Lite ◄────►     │     ──► ACL cmds ───► brl_acl_upd        │
- cpl AXIS 64b ◄──     │  (in-order completions)  │        │        │
-                      │               update-side bank requests    │
-                      │                          ▼        ▼        ▼
+ cmd AXIS 128b ──► brl_cmd ──► route cmds ──► brl_lpm_upd ◄──► brl_alloc (own RAM: page maps, lists)
+ AXI4-Lite ◄────►     │     ──► ACL cmds ───► brl_acl_upd
+ cpl AXIS 64b ◄──     │  (in-order completions)  │        │
+                      │          update-side bank requests│
+                      │                          ▼        ▼
                       │                       brl_slot_arb (per bank, 1-in-32 bubble)
                       │                          │        │
  lookup req ──► brl_key ─► brl_lpm_pipe (root, L0..L15, result bank, host ways)
@@ -28,7 +28,9 @@ through the lookups' idle bank slots without stalling or corrupting a lookup.
 - ACL of up to 16 tuples, each a two-way cuckoo table with a four-entry stash,
   priority resolution across tuples, two versions with an atomic commit.
 - Hardware route add and delete with copy-on-write arrays, one-word commits,
-  node collapse, a quarantine for freed arrays and a delete reserve.
+  node collapse, a quarantine for freed arrays and a delete reserve. The
+  allocator keeps every bank in pages of 32 granules with a free map each, so
+  freed neighbours merge.
 - 128-bit AXI4-Stream commands with in-order 64-bit completions, AXI4-Lite
   status and counters, and a C register header (`include/brl_regs.h`).
 - Two builds from one source: `small` (256 VRFs, 8 tuples) and `large`
@@ -43,94 +45,148 @@ design review in `doc/design_review.rst`.
 ```
 make lint                       # Verilator -Wall and slang, both builds; Verible format check
 make test BUILD=small SEED=11   # unit and top-level tests of one build
+make test-builds SEED=11        # both builds' tests in parallel
 make elab                       # Yosys elaboration: no latch, loop, undriven or multi-driven net
+make coverage                   # line, branch and cover-point coverage of the CI tests
+make formal                     # SymbiYosys proofs at small sizes
 make mutants                    # deliberate one-line RTL bugs, each run against its unit test
-make synth BUILD=small          # ORFS synthesis on ASAP7 at 400 MHz (BUILD=large too)
-make pnr BUILD=small            # ORFS place and route of the small build (not yet run)
-make perf                       # long tests: figures, capacity and allocator wear
+make synth BUILD=small          # ORFS synthesis on ASAP7 at 400 MHz (BUILD=large too, UNIT= one unit)
+make pnr BUILD=small            # ORFS layout of every unit of the small build alone
+make gates                      # gate-level test of the small build's netlist in Icarus
+make perf                       # long tests: full-size figures, capacity and allocator wear
 ```
 
-CI runs `.ci/run`, which calls `make lint`, `make test BUILD=small SEED=11`,
-`make test BUILD=large SEED=11`, `make elab` and `make mutants`. Every test
-prints `TEST PASSED` or `TEST FAILED`, and `make test` closes with a count line.
-A test listed in `dv/tests/known_issues.txt` may fail without failing the run.
+CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test-builds
+SEED=11` (the tests of both builds), `make coverage`, `make formal` (beside the
+test builds) and `make mutants`. Every test prints `TEST PASSED` or `TEST
+FAILED`, and each build's run closes with a count line. A test listed in
+`dv/tests/known_issues.txt` may fail without failing the run. None is listed
+now.
 
 ## Measured results
 
 The test figures with a target are also checks in the tests that measured
-them. The cell count and slack come from the synthesis reports.
+them. Cells and slack come from the synthesis reports, before placement.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
 | Lookup latency | at most 48, identical | 37 clocks for every lookup, both builds | `latency_throughput` and every top-level test (`make test`) |
 | Throughput, no updates | 1 result per clock | 3,999 results in 3,999 clocks | `latency_throughput` (`make test`) |
-| Throughput, both engines saturated | at least 31 per 32 clocks | worst 32-clock window 31, 7,964 results in 8,219 clocks | `latency_throughput` (`make test`) |
-| ACL insert at 50% load, 90% lookups | at most 200 clocks | 28.8 clocks (unit), 97.7 to 98.8 clocks (top level, small build, inserts made one at a time) | `unit_acl_upd` (`make test`), `perf_acl_load` (`make perf`) |
-| Route command at 90% lookups | at most 400 clocks on a 100K-prefix table | 135.2 clocks back to back and 122.5 one at a time, on a 3,000-prefix table of the large build | `perf_route_mix +PREFIXES=3000` (`make perf`) |
-| Route command at 100% lookups | none | 628 clocks (small), 688 (large) | `latency_throughput` (`make test`) |
-| Cells, small build | about 60K (design review) | 466,056 cells and 132 SRAM macros | `make synth BUILD=small` |
-| Setup slack at 400 MHz, slow corner, before placement | no negative slack | +713 ps on data paths | `make synth BUILD=small` |
+| Throughput, both engines saturated | at least 31 per 32 clocks | worst 32-clock window 31; 7,964 results in 8,174 clocks (small), 8,172 (large) | `latency_throughput` (`make test`) |
+| Route command at 90% lookups | at most 400 clocks on a 100K-prefix table | not measured yet on the 100K-prefix table (known issues) | `perf_route_mix` (`make perf`, large build) |
+| Route command at 100% lookups | none | mean 382.3 clocks (small), 385.8 (large), 114 commands | `latency_throughput` (`make test`) |
+| ACL insert at 50% load, 90% lookups | at most 200 clocks | mean 35.2 clocks over 1,638 inserts from 45% to 50% load (large); 26.3 (small) and 27.4 (large) in the unit test | `perf_acl_load` (`make perf`), `unit_acl_upd` (`make test`) |
+| ACL command after a commit | none | accepted 5 clocks after the commit completes, after batches of 16, 200 and 1,000 adds; it completes 422, 4,610 and 23,146 clocks later, behind the cleanup | `perf_acl_load` (`make perf`, large build) |
+| ACL capacity | 16K rules | 16,384 rules over 16 tuples, no table full, every rule matches | `cap_acl` (`make perf`, large build) |
+| Host route capacity | 64K IPv6 /128 | 65,536 host routes, no table full, every one matches | `cap_host` (`make perf`, large build) |
+| Route capacity | 256K IPv4 and 64K IPv6 | not measured yet (known issues) | `cap_routes` (`make perf`, large build) |
+| Rotated fill, small build | no table full | 16,384 /24s in rotation over 1,024 nodes, no table full | `rotated_fill` (`make perf`) |
+| Cells, small build | about 190K (budgets per unit below) | 176,844 cells and 143 SRAM macros | `make synth BUILD=small` |
+| Setup slack at 400 MHz, slow corner | no negative slack | +701 ps on clocked paths; see known issues for the reset | `make synth BUILD=small` |
+| Cells, large build | none | 548,650 cells and 1,548 SRAM macros, on the sources before the last area changes of the ACL units, the slot arbiter and the host engine | `make synth BUILD=large` |
+| Line and branch coverage | 90% each | 97.5% of lines (2,345 of 2,406) and 98.3% of branches (704 of 716); 55 of 55 cover points hit | `make coverage` |
+| Simulation speed, large build, 90% lookups | 20,000 clocks per second | 9,863 clocks per second (`route_random`); small build 15,385 | `make test` (each test prints it) |
+| CI wall-clock time | about 30 minutes | 34 minutes for all six targets, on an 8-core machine that was also running long layout, synthesis and simulation jobs | `.ci/run` |
 
-Cells per unit from `make synth BUILD=small`: brl_acl_upd 170,259,
-brl_acl_probe 78,735, brl_lpm_upd 77,918, brl_alloc 54,013, brl_lpm_pipe
-45,998, brl_cmd 19,068, brl_key 16,511, top-level glue 3,554. That run
-predates the page-list allocator. Synthesized alone
-(`make synth BUILD=small UNIT=brl_alloc`), brl_alloc now takes 10,070 cells
-and 9 SRAM macros against its budget of 12K, with +521 ps of setup slack
-before placement.
+Cells per unit from `make synth BUILD=small`, against the budgets of the
+architecture: brl_acl_probe 51,101 (50K), brl_acl_upd 51,028 (40K),
+brl_lpm_pipe 30,945 (35K), brl_lpm_upd 22,806 (25K), brl_alloc 9,909 (12K),
+brl_cmd 7,121 (12K), brl_key 3,829 (8K), top-level glue with brl_slot_arb 105
+(8K).
 
-`make mutants` runs all 30 deliberate test bugs in `dv/mutants/table.csv`,
-each against its own unit test: 26 killed, one proved equivalent with eqy, two
-waived and one survivor (row 33). The run took 3,431 s of CPU, at least 14
-minutes on 4 cores. See `doc/mutants.rst`.
+`make formal` passes eight tasks. The ordering proofs of brl_key (results
+never lost, duplicated or reordered, no request without a free FIFO entry),
+brl_slot_arb (no update in a lookup's slot, every waiting update granted
+within the bubble period) and brl_cmd (every accepted command completed once,
+in order) are unbounded. The proof that an array on a free list is never
+visible to a lookup in flight is bounded at 22 clocks from two starting
+points, and the proof that a displaced ACL rule matches in every clock at 35
+clocks after seven warm-up adds, each with a cover task showing that the
+depth reaches a release or a move. `doc/design.rst` gives the harnesses.
+
+`make mutants` runs the 30 deliberate test bugs of `dv/mutants/table.csv`,
+each on a copy of `rtl/` against its own unit test: 27 killed, one proved equivalent with eqy
+(row 5) and two waived with their reasons (rows 17 and 23), in 512 s. See
+`doc/mutants.rst`.
+
+`make pnr BUILD=small` lays out each unit alone (ASAP7, 400 MHz, both
+corners). Slack is in ps.
+
+| Unit | Cells | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Result |
+|---|---|---|---|---|---|---|---|---|
+| brl_slot_arb | 247 | 0 | +290.4 | +93.4 | +375.1 | +17.4 | 0 | pass |
+| brl_key | 6,002 | 1 | +227.2 | +80.3 | +340.7 | -11.3 | 0 | fails hold at BC |
+| brl_cmd | | | | | | | | hold repair stopped at the flow's buffer limit (1,835 hold buffers) after clock-tree synthesis |
+| brl_alloc | | 9 | | | | | | hold repair stopped at the flow's buffer limit after clock-tree synthesis |
+| brl_lpm_upd, brl_lpm_pipe, brl_acl_upd, brl_acl_probe | | | | | | | | not laid out yet |
+
+The gate-level check (`make gates`) passes on the netlist of `make synth
+BUILD=small`: started from unknown values in Icarus, every control output is
+known after reset, and 13 commands and 26 lookups match the model.
 
 ## Known issues
 
-- The small build synthesizes to 466K cells against the budget of about 60K.
-  brl_acl_upd (path store and hash trees) and brl_acl_probe (64 compares of 315
-  bits, 16 hashes) are the largest. `make pnr BUILD=small` has not been run.
-- `make synth BUILD=large` has not been run. The small build took about 70
-  minutes of synthesis here.
-- The route command figure has not been measured on the 100K-prefix table.
-  The large build simulates at about 1,100 clocks per second, so loading the
-  table takes about 3 hours. The capacity tests `cap_host`, `cap_acl` and
-  `cap_v6_48` have only run at reduced sizes (6,000 host routes on the large
-  build, every rule and host route of the small build).
-- Freed arrays now merge in their pages. `rotated_fill` (16,384 /24s added
-  to 1,024 nodes in rotation, small build) passes with no table full, and every
-  bank still had a wholly free page at the end. It took 850 s of wall-clock time
-  on a shared machine (284 s of processor time), so it stays in `make perf`.
-  Pages can still fragment, which `LARGEST_CLASS` shows.
-- `route_churn` (small build, `make perf`) passes, but it never holds the
-  table near 90% of the result bank. Its mix of /21 to /24 prefixes in random
-  /20s fills node bank L5 (4,096 words) with level-5 nodes first. The first
-  table full came at 5,452 of 32,768 result slots (16.6%), when L5 held 3,972
-  words of live arrays beside its 120-word delete reserve and the add needed a
-  run of 3 granules where the longest free run was 2. In every bank the words
-  held match the live arrays after the fill, after the churn and after every
-  route is deleted, so nothing leaks. The churn then fragments L5 further. At
-  its end L5 had 624 free words outside the reserve and no run longer than 2,
-  and 10,549 of its 50,000 commands answered table full. The model allows table
-  full while a bank's free words could all lie in runs shorter than the array,
-  which is a weak bound for arrays of two or more granules, and only the first
-  200 answers are checked. `route_flap` has not been run on the page-list
-  allocator.
-- ACL cleanup after a commit that follows more than 16 written buckets per
-  way sweeps every bucket of the touched tuples. In `perf_acl_load` (small
-  build, 200 single stage adds, then a commit) it took about 1,400 polls of
-  `STATUS`, several thousand clocks, and the next ACL command waits for it.
+- brl_acl_upd synthesizes to 51,028 cells against its budget of 40K. The
+  stash takes 11,296 of its 13,716 flops, the read-data multiplexer over the
+  tuples about 7,500 cells and the fanout buffers on its selects about 4,600.
+  brl_acl_probe is at 51,101 against 50K, most of it the 64 key compares. No
+  clock-gate wrapper is used. No figure depends on these cells.
+- Before placement the reset synchronizer drives about 4,000 asynchronous
+  reset pins through one unbuffered net, so `make synth` reports -23.3 ns of
+  recovery slack on the reset group. Clocked paths have +701 ps. The reset
+  tree is buffered only in layout, and the whole small build is not laid out.
+- The whole small build is not placed and routed. At 176,844 cells it would
+  need about 53 GB where the machine has 23 GB, so `make pnr BUILD=small` lays
+  out each unit alone (table above). Only brl_slot_arb passes. brl_key misses
+  hold at the fast corner by 11.3 ps, from a flop of the result FIFO to the
+  address of its SRAM macro, whose clock comes off another branch of the tree.
+  brl_cmd and brl_alloc stop in clock-tree synthesis, where the hold repair
+  (with its 20 ps margin) reaches the flow's buffer limit, in brl_cmd on the
+  paths from its input ports into its command queues. The other four units
+  have not been laid out.
+- The large build's top-level testbench runs at about 9,900 clocks per second
+  in `route_random`, half the target of 20,000. The design's own evaluation
+  dominates the profile, above all the probe's care masks, which are worked
+  out again for every candidate in every clock.
+- CI took 34 minutes, above the aim of about half an hour, on a machine
+  that was running other jobs as well. The unit testbenches' compiles set the
+  time (brl_alloc 826 s, brl_lpm_upd 703 s and brl_acl_upd 591 s, one make
+  job each), because their test programs are still inlined into every call
+  site as the top-level one was before it moved to class methods.
+- `route_churn` (small build, `make perf`) passes but never holds the table
+  near 90% of the result bank, because its /21 to /24 mix fills node bank L5
+  first. The first table full came at 5,452 of 32,768 result slots (16.6%),
+  when an add needed a run of 3 granules in L5 and the longest free run was 2.
+  The words held in every bank match the live arrays after the fill, after
+  the churn and after every route is deleted, so nothing leaks, but L5 ends
+  the churn with 624 free words outside its reserve and no run longer than 2.
+  The model accepts a table full while a bank's free words could all lie in
+  runs shorter than the array, a weak bound for arrays of two or more
+  granules, and checks only the first 200 of them. `route_flap` has not been
+  run on the page-list allocator.
 - Both cuckoo searches (host routes and ACL) follow one random path without
-  backtracking, so table full can come while another path exists. ACL tuples
-  first report table full at 456 of 512 slots (small) and 1,632 of 2,048
-  (large), above the rated 50%.
-- Mutant row 33 (reset value of `probe_valid_s2` in brl_acl_probe) survives
-  the probe unit test and has no waiver, so `make mutants` fails. The test
-  needs a check that no ACL hit comes out without a lookup after a reset in
-  mid-stream.
-- The coverage and formal targets are not built yet.
-- CI took 27 minutes on an 8-core machine, above the 10-minute aim, and will
-  take longer on 2 cores. Verilator inlines every task call of the test
-  program into one C++ function, which `run_tests.sh` compiles at -O0.
+  backtracking, so table full can come while another path exists. A small
+  build tuple first reports table full at 448 of 512 slots (`acl_fill`),
+  above the rated 50%. Way 1 of the ACL hash maps several single-bit key
+  differences (destination port bits 1 to 7, among others) to the same index
+  change, which costs cuckoo capacity but no match.
+- `make perf` has measured `perf_acl_load`, `cap_acl` and `cap_host` on the
+  large build, and `rotated_fill` and `route_churn` on the small build.
+  `perf_route_mix` (route commands on the 100K-prefix table), `cap_routes`
+  (256K IPv4 and 64K IPv6 prefixes), `cap_v6_48` and `route_flap` have not
+  finished a run on the current sources, so the route command figure and the
+  rated route capacity are not measured. At about 6,000 clocks per second on
+  a shared machine, `cap_host` alone took 40 minutes.
+- The current sources of the large build have not finished `make synth
+  BUILD=large`. The figure above is from the sources before the last area
+  changes, on which the host engine still fed the reset into a data input.
+- The proofs of `make formal` for the free lists and the ACL moves are
+  bounded (22 and 35 clocks from their starting points), and the route
+  engine's half of the free-list argument (frees only after the commit is
+  performed) is checked in simulation, not proved.
+- Mutant rows 17 (a reset value read only after it is loaded) and 23 (a start
+  strobe whose only reader is idle) are waived with their reasons in
+  `dv/mutants/table.csv`.
 - The checkers' ownership and bank-copy properties use associative arrays and
   run in simulation only. The reset checks of the checkers and of the
   testbench start at the second rising edge of a reset, because in simulation
