@@ -81,7 +81,7 @@ them. Cells and slack come from the synthesis reports, before placement.
 | Host route capacity | 64K IPv6 /128 | 65,536 host routes, no table full, every one matches | `cap_host` (`make perf`, large build) |
 | Route capacity | 256K IPv4 and 64K IPv6 | not measured yet (known issues) | `cap_routes` (`make perf`, large build) |
 | Rotated fill, small build | no table full | 16,384 /24s in rotation over 1,024 nodes, no table full | `rotated_fill` (`make perf`) |
-| Cells, small build | about 190K (budgets per unit below) | 176,844 cells and 143 SRAM macros | `make synth BUILD=small` |
+| Cells, small build | budget of about 190K in the architecture, per unit below | 176,844 cells and 143 SRAM macros | `make synth BUILD=small` |
 | Setup slack at 400 MHz, slow corner | no negative slack | +701 ps on clocked paths; see known issues for the reset | `make synth BUILD=small` |
 | Cells, large build | none | 548,650 cells and 1,548 SRAM macros, on the sources before the last area changes of the ACL units, the slot arbiter and the host engine | `make synth BUILD=large` |
 | Line and branch coverage | 90% each | 97.5% of lines (2,345 of 2,406) and 98.3% of branches (704 of 716); 55 of 55 cover points hit | `make coverage` |
