@@ -83,7 +83,7 @@ them. Cells and slack come from the synthesis reports, before placement.
 | Rotated fill, small build | no table full | 16,384 /24s in rotation over 1,024 nodes, no table full | `rotated_fill` (`make perf`) |
 | Cells, small build | budget of about 190K in the architecture, per unit below | 176,844 cells and 143 SRAM macros | `make synth BUILD=small` |
 | Setup slack at 400 MHz, slow corner | no negative slack | +701 ps on clocked paths; see known issues for the reset | `make synth BUILD=small` |
-| Cells, large build | none | 548,650 cells and 1,548 SRAM macros, on the sources before the last area changes of the ACL units, the slot arbiter and the host engine | `make synth BUILD=large` |
+| Cells, large build | none | 407,038 cells and 1,548 SRAM macros (brl_acl_probe 173,596, brl_lpm_pipe 101,007, brl_acl_upd 83,857, brl_lpm_upd 24,011, brl_alloc 13,463, brl_cmd 7,188, brl_key 3,788, glue 128) | `make synth BUILD=large` |
 | Line and branch coverage | 90% each | 97.5% of lines (2,345 of 2,406) and 98.3% of branches (704 of 716); 55 of 55 cover points hit | `make coverage` |
 | Simulation speed, large build, 90% lookups | 20,000 clocks per second | 9,863 clocks per second (`route_random`); small build 15,385 | `make test` (each test prints it) |
 | CI wall-clock time | about 30 minutes | 34 minutes for all six targets, on an 8-core machine that was also running long layout, synthesis and simulation jobs | `.ci/run` |
@@ -177,9 +177,11 @@ known after reset, and 13 commands and 26 lookups match the model.
   finished a run on the current sources, so the route command figure and the
   rated route capacity are not measured. At about 6,000 clocks per second on
   a shared machine, `cap_host` alone took 40 minutes.
-- The current sources of the large build have not finished `make synth
-  BUILD=large`. The figure above is from the sources before the last area
-  changes, on which the host engine still fed the reset into a data input.
+- `make synth BUILD=large` reports -6.9 ns on clocked paths before
+  placement. The worst path has 1.1 ns of logic in the last trie level and
+  then one unbuffered net that drives 256 SRAM macro address pins, which
+  layout would buffer. The large build is not laid out, so it has no timing
+  after buffering.
 - The proofs of `make formal` for the free lists and the ACL moves are
   bounded (22 and 35 clocks from their starting points), and the route
   engine's half of the free-list argument (frees only after the commit is
