@@ -9,9 +9,11 @@ package brl_pkg;
   localparam int ACL_BUCKETS = 512;
   localparam int HOST_BUCKETS = 16384;
   localparam int RES_WORDS = 131072;
+  // About twice the node words that the full-size test tables need at each busy
+  // level, room for every VRF and family at L0, and the remainder at L4
   localparam int LEVEL_DEPTH[16] = '{
-      8192, 8192, 16384, 32768, 65536, 65536, 65536, 65536,
-      32768, 16384, 16384, 65536, 16384, 16384, 16384, 16384
+      10240, 8192, 8192, 8192, 53248, 129024, 59392, 30720,
+      8192, 10240, 32768, 131072, 10240, 8192, 8192, 8192
   };
   localparam bit BUILD_LARGE = 1'b1;
 `elsif BRL_BUILD_FORMAL
@@ -74,8 +76,17 @@ package brl_pkg;
   localparam int RES_LANES = 4;
   localparam int MOVE_BOUND = 8;
 
-  // Derived widths
-  localparam int MAX_LEVEL_DEPTH = BUILD_LARGE ? 65536 : 4096;
+  function automatic int deepest_level();
+    int deepest;
+    deepest = 0;
+    foreach (LEVEL_DEPTH[level]) begin
+      if (LEVEL_DEPTH[level] > deepest) deepest = LEVEL_DEPTH[level];
+    end
+    return deepest;
+  endfunction
+
+  // Derived widths. The proof harnesses keep the small build's node pointer.
+  localparam int MAX_LEVEL_DEPTH = deepest_level() > 4096 ? deepest_level() : 4096;
   localparam int ROOT_ENTRIES = 2 * NUM_VRF;
   localparam int ROOT_AW = $clog2(ROOT_ENTRIES);
   localparam int NODE_PTR_W = $clog2(MAX_LEVEL_DEPTH);
