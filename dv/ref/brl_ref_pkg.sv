@@ -13,6 +13,10 @@ package brl_ref_pkg;
   localparam int RATED_RULES_PER_TUPLE = 1024;
   localparam int RATED_HOST_ROUTES = 65536;
   localparam int RESULT_SLOTS = 524288;
+  localparam int NODE_BANK_WORDS[16] = '{
+      10240, 8192, 8192, 8192, 53248, 129024, 59392, 30720,
+      8192, 10240, 32768, 131072, 10240, 8192, 8192, 8192
+  };
   localparam bit LARGE_BUILD = 1'b1;
 `else
   localparam int NUM_VRF = 256;
@@ -20,6 +24,10 @@ package brl_ref_pkg;
   localparam int RATED_RULES_PER_TUPLE = 256;
   localparam int RATED_HOST_ROUTES = 4096;
   localparam int RESULT_SLOTS = 32768;
+  localparam int NODE_BANK_WORDS[16] = '{
+      512, 512, 1024, 2048, 4096, 4096, 4096, 4096,
+      2048, 1024, 1024, 4096, 1024, 1024, 1024, 1024
+  };
   localparam bit LARGE_BUILD = 1'b0;
 `endif
   localparam int LOOKUP_LATENCY = 37;
@@ -505,6 +513,28 @@ package brl_ref_pkg;
       node_children.delete(node);
       bank_used[level]--;
       if (level > 0) node_children[trie_node(key.vrf, key.fam, level - 1, key.pfx)]--;
+    end
+  endfunction
+
+  // Node words per level of a prefix set, counted apart from the committed table
+  bit profile_nodes[trie_node_t];
+  int profile_need[NODE_LEVELS];
+
+  function automatic void profile_clear();
+    profile_nodes.delete();
+    foreach (profile_need[level]) profile_need[level] = 0;
+  endfunction
+
+  function automatic void profile_add(bit [11:0] vrf, bit fam, int len, bit [127:0] pfx);
+    route_key_t key;
+    key = route_key(vrf, fam, len, pfx);
+    for (int level = 0; level <= trie_level(fam, len); level++) begin
+      trie_node_t node;
+      node = trie_node(vrf, fam, level, key.pfx);
+      if (!profile_nodes.exists(node)) begin
+        profile_nodes[node] = 1'b1;
+        profile_need[level]++;
+      end
     end
   endfunction
 

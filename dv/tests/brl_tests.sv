@@ -483,6 +483,7 @@ module brl_tests;
   `include "brl_tests_route.svh"
   `include "brl_tests_acl.svh"
   `include "brl_tests_port.svh"
+  `include "brl_tests_profile.svh"
 
   endclass
 
@@ -574,6 +575,7 @@ module brl_tests;
   `BRL_TEST(rotated_fill)
   `BRL_TEST(route_churn)
   `BRL_TEST(cap_routes)
+  `BRL_TEST(level_profile)
 
 `undef BRL_TEST
 

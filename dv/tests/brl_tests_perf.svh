@@ -1,5 +1,13 @@
 // Long tests of update cost, capacity and allocator fragmentation
 
+// Default table sizes, shared with level_profile
+localparam int MIX_PREFIXES = 100_000;
+localparam int MIX_STREAM_CMDS = 1000;
+localparam int MIX_SINGLE_CMDS = 200;
+localparam int RATED_V4_PREFIXES = 262144;
+localparam int RATED_V6_48 = 65536;
+localparam int ROTATED_NODES = 1024;
+
 // Table generators
 static function automatic void table_setup();
   table_vrfs = '{0, 1, 2, 7, 100, 200, NUM_VRF / 2 + 3, NUM_VRF - 1};
@@ -45,6 +53,18 @@ static function automatic table_route_t fresh_route(bit fam);
   ));
   route_used[key] = 1'b1;
   route.nh = 20'($urandom());
+  return route;
+endfunction
+
+// IPv6 /48 number index, alone in its level-11 node: 16 /32s of 4,096 /44s each, over four VRFs
+static function automatic table_route_t lone_v6_48(int index);
+  table_route_t route;
+  route.vrf = table_vrfs[(index>>14)&3];
+  route.fam = V6;
+  route.len = 48;
+  route.pfx = {16'h2001, 16'(16'h1000 + ((index >> 12) & 3)), 12'(index), 4'($urandom()), 80'b0};
+  route.nh = 20'(index);
+  route_used[route_key(route.vrf, V6, 48, route.pfx)] = 1'b1;
   return route;
 endfunction
 
@@ -271,17 +291,21 @@ endfunction
 static task automatic print_free_words(input string what);
   string free_line;
   string class_line;
+  string model_line;
   bit [31:0] data;
   free_line  = "";
   class_line = "";
+  model_line = "";
   for (int bank = 0; bank <= RESULT_BANK; bank++) begin
     reg_read(REG_FREE_WORDS + 12'(4 * bank), data);
     free_line = {free_line, $sformatf(" %0d", data)};
     reg_read(REG_LARGEST_CLASS + 12'(4 * bank), data);
     class_line = {class_line, $sformatf(" %0d", data)};
+    model_line = {model_line, $sformatf(" %0d", bank_used[bank])};
   end
   $display("%s: free words L0..L15 and result slots:%s", what, free_line);
   $display("%s: largest free class L0..L15 and result bank:%s", what, class_line);
+  $display("%s: model's live words L0..L15 and result slots:%s", what, model_line);
 endtask
 
 static task automatic check_route_counts();
@@ -310,9 +334,9 @@ static task automatic test_perf_route_mix();
   real add_latency;
   real del_latency;
 
-  prefixes = 100_000;
-  stream_count = 1000;
-  single_count = 200;
+  prefixes = MIX_PREFIXES;
+  stream_count = MIX_STREAM_CMDS;
+  single_count = MIX_SINGLE_CMDS;
   void'($value$plusargs("PREFIXES=%d", prefixes));
   void'($value$plusargs("STREAM_CMDS=%d", stream_count));
   void'($value$plusargs("SINGLE_CMDS=%d", single_count));
@@ -598,24 +622,19 @@ static task automatic test_cap_v6_48();
   longint phase_start;
   table_route_t v6_routes[$];
 
-  v6_target = 65536;
-  v4_target = 262144;
+  v6_target = RATED_V6_48;
+  v4_target = RATED_V4_PREFIXES;
   void'($value$plusargs("V6_PREFIXES=%d", v6_target));
   void'($value$plusargs("V4_PREFIXES=%d", v4_target));
   start_long(64);
   brl_tb.u_sb.full_allowed = 1'b1;
   stream_on();
 
-  // 16 /32s of 4,096 distinct /44s each, over four VRFs
+  // Lone /48s first
   phase_start = brl_tb.u_sb.cycle;
   for (int i = 0; i < v6_target && brl_tb.u_sb.full_count == 0; i++) begin
     table_route_t route;
-    route.vrf = table_vrfs[(i>>14)&3];
-    route.fam = V6;
-    route.len = 48;
-    route.pfx = {16'h2001, 16'(16'h1000 + ((i >> 12) & 3)), 12'(i), 4'($urandom()), 80'b0};
-    route.nh = 20'(i);
-    route_used[route_key(route.vrf, V6, 48, route.pfx)] = 1'b1;
+    route = lone_v6_48(i);
     table_add(route);
     v6_routes.push_back(route);
     progress("cap_v6_48 /48 load", i + 1);
@@ -711,7 +730,7 @@ static task automatic test_rotated_fill();
   int ok_before;
   longint fill_start;
 
-  nodes = 1024;
+  nodes = ROTATED_NODES;
   void'($value$plusargs("NODES=%d", nodes));
   start_long(1);
   brl_tb.u_sb.full_allowed = 1'b1;
@@ -895,8 +914,8 @@ static task automatic test_cap_routes();
   longint load_start;
   table_route_t v6_routes[$];
 
-  v4_target = 262144;
-  v6_target = 65536;
+  v4_target = RATED_V4_PREFIXES;
+  v6_target = RATED_V6_48;
   void'($value$plusargs("V4_PREFIXES=%d", v4_target));
   void'($value$plusargs("V6_PREFIXES=%d", v6_target));
   start_long(64);
@@ -910,12 +929,7 @@ static task automatic test_cap_routes();
     table_route_t route;
     if ($urandom_range(v4_target + v6_target - 1) < v6_target && v6_added < v6_target ||
         v4_added == v4_target) begin
-      route.vrf = table_vrfs[(v6_added>>14)&3];
-      route.fam = V6;
-      route.len = 48;
-      route.pfx = {16'h2001, 16'(16'h1000 + ((v6_added >> 12) & 3)), 12'(v6_added), 4'($urandom()), 80'b0};
-      route.nh = 20'(v6_added);
-      route_used[route_key(route.vrf, V6, 48, route.pfx)] = 1'b1;
+      route = lone_v6_48(v6_added);
       v6_routes.push_back(route);
       v6_added++;
     end else begin
