@@ -314,6 +314,73 @@ still shows its reserve in the free count, while its largest class reads 0.
 Pages still fragment (a page of scattered single free granules is class 1), and
 the largest class tells a fragmented bank from a full one.
 
+Level profile
+-------------
+
+Every trie node is one word in the bank of its level, so the words a level
+needs are the number of distinct nodes there. A prefix of length n has a node
+at every level L with 4L < n, named by its VRF, family and first 4L bits. A /0
+sits in the root entry and an IPv6 /128 in the host ways, so neither has a
+node. For example, an IPv4 /24 has nodes at L0 to L5 and an IPv6 /48 at L0 to
+L11.
+
+We sized the large build's split of node words (the level table under "Build
+parameters" in the interface specification) from the route tables of the
+full-size tests. The ``level_profile`` test (``make test``, both builds) runs
+the generators of those tests with the run's seed into the reference model
+alone and counts the nodes. At seed 11 the large build needs:
+
+=====  ==================  ==============  =============  ====================
+Level  ``perf_route_mix``  ``cap_routes``  ``cap_v6_48``  Largest, % of depth
+=====  ==================  ==============  =============  ====================
+0      16                  12              12             0.2
+1      117                 105             102            1.4
+2      410                 246             244            5.0
+3      505                 257             259            6.2
+4      4,335               4,052           4,084          8.1
+5      41,794              63,024          63,490         49.2
+6      8,811               29,530          29,267         49.7
+7      4,568               14,999          14,952         48.8
+8      256                 16              16             3.1
+9      4,064               256             256            39.7
+10     15,849              4,096           4,096          48.4
+11     16,851              65,536          65,536         50.0
+12     4,441               0               0              43.4
+13     3,408               0               0              41.6
+14     2,292               0               0              28.0
+15     1,133               0               0              13.8
+=====  ==================  ==============  =============  ====================
+
+The ``perf_route_mix`` column counts the 100K-prefix load plus every add of the
+command phases. The 64K lone /48s of the capacity tests give L11 one full
+array of 16 words under each of 4,096 level-10 nodes.
+
+A busy level gets about twice its largest need, in whole tiles of 2,048 words
+(the macro depth). L11 stops at 131,072 words, because a deeper bank would
+widen the node pointer past 17 bits and the root entry past one 39-bit macro.
+L0 has room for a level-0 node for each of the 8,192 VRF and family pairs
+beside its delete reserve, and the quiet levels get 8,192 words. The words
+left over go to L4, because real IPv4 tables spread over many more /16s than
+the 32 /12 blocks per VRF of the test generator. The node pointer is as wide as
+the deepest bank needs (17 bits in the large build, 12 in the small).
+
+``level_profile`` fails when a level's largest need is above 75% of its depth
+less the 120-word delete reserve. We keep that quarter for page fragmentation,
+because ``route_churn`` on the small build strands about 16% of L5 in runs
+shorter than the arrays that want them. The test also checks that
+``FREE_WORDS`` of every node bank reads the depth after reset.
+
+In the small build, ``rotated_fill`` needs 1,024 words at L5, a quarter of the
+bank. The fill of ``route_churn`` to 90% of the result bank would need 36,866
+node words (18,220 at L5 alone), more than the 32,768 that the small build has
+in all. That test takes table full where the model allows it, so its count is
+printed and not checked, and the small profile stays as it was.
+
+The count makes the same generator calls as the tests, but a long test can
+draw other random numbers in between, so its table may be another draw from
+the same generators. The long tests therefore print the model's live words per
+level beside the free counts, which gives the exact need of that run.
+
 ACL engine and probe
 --------------------
 

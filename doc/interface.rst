@@ -29,6 +29,31 @@ Result slots                   32,768       524,288
 Lookup latency (clocks)        37           37
 =============================  ===========  ===========
 
+The trie node words are split over the 16 levels. Level L holds the nodes that
+cover prefix lengths 4L+1 to 4L+4, and after reset ``FREE_WORDS[L]`` reads the
+depth of its bank:
+
+=====  ======  =======
+Level  small   large
+=====  ======  =======
+0      512     10,240
+1      512     8,192
+2      1,024   8,192
+3      2,048   8,192
+4      4,096   53,248
+5      4,096   129,024
+6      4,096   59,392
+7      4,096   30,720
+8      2,048   8,192
+9      1,024   10,240
+10     1,024   32,768
+11     4,096   131,072
+12     1,024   10,240
+13     1,024   8,192
+14     1,024   8,192
+15     1,024   8,192
+=====  ======  =======
+
 Ports
 -----
 
