@@ -113,10 +113,9 @@ package brl_ref_pkg;
     bit [3:0]  action;
   } acl_rule_t;
 
-  // One rule of a committed version, with the bits its mask compares
+  // One rule of a committed version
   typedef struct {
     acl_key_t  masked_key;
-    acl_key_t  care;
     bit [15:0] prio;
     bit [3:0]  tuple;
     bit [15:0] rule;
@@ -353,8 +352,19 @@ package brl_ref_pkg;
   int route_count_v6;
   int host_count;
 
+  // Committed rule sets sit in a ring of slots. Each slot keeps the rules in scan order,
+  // a 64-bit fold of every masked key and the care bits of every tuple, so that a scan
+  // compares the fold first and the whole key only where the folds agree.
+  localparam int ACL_SET_RING = 64;
+
   acl_rule_t acl_staged[acl_id_t];
-  acl_scan_entry_t acl_sets[int][$];
+  int acl_set_id[ACL_SET_RING];
+  acl_scan_entry_t acl_set_rules[ACL_SET_RING][$];
+  bit [63:0] acl_set_fold[ACL_SET_RING][$];
+  bit [3:0] acl_set_tuple[ACL_SET_RING][$];
+  acl_key_t acl_set_care[ACL_SET_RING][16];
+  bit [15:0] acl_set_tuples[ACL_SET_RING];
+  int acl_oldest_set;
   longint acl_scans;
   longint acl_rules_compared;
   int acl_set_after[int];
@@ -387,11 +397,12 @@ package brl_ref_pkg;
     route_count_v6 = 0;
     host_count = 0;
     acl_staged.delete();
-    acl_sets.delete();
+    foreach (acl_set_id[slot]) acl_set_free(slot);
     acl_set_after.delete();
     acl_next_set   = 1;
     acl_active_set = 0;
-    acl_sets[0] = {};
+    acl_oldest_set = 0;
+    acl_set_id[0]  = 0;
     acl_set_after[seq_now] = 0;
     acl_active_version = 1'b0;
     last_error = '0;
@@ -607,11 +618,37 @@ package brl_ref_pkg;
     return tuple_staged_count[tuple] != 0 || tuple_active_count[tuple] != 0;
   endfunction
 
+  function automatic bit [63:0] acl_fold(acl_key_t key);
+    bit [319:0] wide;
+    wide = 320'(key);
+    return wide[63:0] ^ wide[127:64] ^ wide[191:128] ^ wide[255:192] ^ wide[319:256];
+  endfunction
+
+  function automatic void acl_set_free(int slot);
+    acl_set_id[slot] = -1;
+    acl_set_rules[slot].delete();
+    acl_set_fold[slot].delete();
+    acl_set_tuple[slot].delete();
+    acl_set_tuples[slot] = '0;
+    foreach (acl_set_care[slot][tuple]) acl_set_care[slot][tuple] = '0;
+  endfunction
+
+  function automatic int acl_set_slot(int set);
+    int slot;
+    slot = set % ACL_SET_RING;
+    if (acl_set_id[slot] != set) $fatal(1, "model: ACL rule set %0d is no longer kept", set);
+    return slot;
+  endfunction
+
   // Brute-force scan over every rule of a version. The list is sorted by priority,
-  // highest first, and then by tuple, lowest first, so the first match wins.
+  // highest first, and then by tuple, lowest first, so the first match wins. The rules of
+  // one tuple share its mask, so the lookup is masked once per tuple.
   function automatic acl_answer_t acl_answer(int set, acl_key_t key, bit [3:0] default_action);
     acl_answer_t answer;
     acl_key_t lookup;
+    acl_key_t masked[16];
+    bit [63:0] folds[16];
+    int slot;
     int count;
     answer = '0;
     answer.action = default_action;
@@ -619,13 +656,22 @@ package brl_ref_pkg;
     lookup.src = norm_addr(key.fam, key.src);
     lookup.dst = norm_addr(key.fam, key.dst);
     acl_scans++;
-    if (!acl_sets.exists(set)) return answer;
-    count = acl_sets[set].size();
+    slot = acl_set_slot(set);
+    count = acl_set_fold[slot].size();
+    if (count == 0) return answer;
+    for (int tuple = 0; tuple < 16; tuple++) begin
+      if (!acl_set_tuples[slot][tuple]) continue;
+      masked[tuple] = lookup & acl_set_care[slot][tuple];
+      folds[tuple]  = acl_fold(masked[tuple]);
+    end
     for (int i = 0; i < count; i++) begin
-      if ((lookup & acl_sets[set][i].care) != acl_sets[set][i].masked_key) continue;
+      bit [3:0] tuple;
+      tuple = acl_set_tuple[slot][i];
+      if (acl_set_fold[slot][i] != folds[tuple]) continue;
+      if (acl_set_rules[slot][i].masked_key != masked[tuple]) continue;
       answer.acl_hit = 1'b1;
-      answer.rule = acl_sets[set][i].rule;
-      answer.action = acl_sets[set][i].action;
+      answer.rule = acl_set_rules[slot][i].rule;
+      answer.action = acl_set_rules[slot][i].action;
       acl_rules_compared += i + 1;
       return answer;
     end
@@ -635,9 +681,47 @@ package brl_ref_pkg;
 
   // Drops rule sets that no pending lookup can still use
   function automatic void acl_prune(int oldest_set);
-    int sets[$];
-    foreach (acl_sets[i]) if (i < oldest_set && i != acl_active_set) sets.push_back(i);
-    foreach (sets[i]) acl_sets.delete(sets[i]);
+    acl_oldest_set = oldest_set;
+    foreach (acl_set_id[slot])
+    if (acl_set_id[slot] >= 0 && acl_set_id[slot] < oldest_set &&
+        acl_set_id[slot] != acl_active_set)
+      acl_set_free(slot);
+  endfunction
+
+  // Builds a new committed set from the staged rules
+  function automatic void acl_set_build(int set);
+    acl_scan_entry_t entries[$];
+    acl_mask_t masks[16];
+    int slot;
+    slot = set % ACL_SET_RING;
+    if (acl_set_id[slot] >= acl_oldest_set || acl_set_id[slot] == acl_active_set)
+      $fatal(1, "model: ACL rule set %0d still in use when set %0d needs its slot",
+             acl_set_id[slot], set);
+    acl_set_free(slot);
+    acl_set_id[slot] = set;
+    foreach (acl_staged[staged_id]) begin
+      acl_scan_entry_t entry;
+      bit [3:0] tuple;
+      tuple = acl_staged[staged_id].tuple;
+      if (acl_set_tuples[slot][tuple] && masks[tuple] != acl_staged[staged_id].mask)
+        $fatal(1, "model: tuple %0d holds rules of two masks", tuple);
+      acl_set_tuples[slot][tuple] = 1'b1;
+      masks[tuple] = acl_staged[staged_id].mask;
+      entry.masked_key = acl_staged[staged_id].masked_key;
+      entry.prio = acl_staged[staged_id].prio;
+      entry.tuple = tuple;
+      entry.rule = acl_staged[staged_id].rule;
+      entry.action = acl_staged[staged_id].action;
+      entries.push_back(entry);
+    end
+    entries.rsort() with ({item.prio, ~item.tuple});
+    foreach (entries[i]) begin
+      acl_set_rules[slot].push_back(entries[i]);
+      acl_set_fold[slot].push_back(acl_fold(entries[i].masked_key));
+      acl_set_tuple[slot].push_back(entries[i].tuple);
+    end
+    for (int tuple = 0; tuple < 16; tuple++)
+    acl_set_care[slot][tuple] = acl_set_tuples[slot][tuple] ? acl_care(1'b0, masks[tuple]) : '0;
   endfunction
 
   // Command status against the current state
@@ -708,19 +792,7 @@ package brl_ref_pkg;
           tuple_staged_count[cmd.tuple]--;
         end
         OP_ACL_COMMIT: begin
-          acl_scan_entry_t entries[$];
-          foreach (acl_staged[staged_id]) begin
-            acl_scan_entry_t entry;
-            entry.masked_key = acl_staged[staged_id].masked_key;
-            entry.care = acl_care(entry.masked_key.fam, acl_staged[staged_id].mask);
-            entry.prio = acl_staged[staged_id].prio;
-            entry.tuple = acl_staged[staged_id].tuple;
-            entry.rule = acl_staged[staged_id].rule;
-            entry.action = acl_staged[staged_id].action;
-            entries.push_back(entry);
-          end
-          entries.rsort() with ({item.prio, ~item.tuple});
-          acl_sets[acl_next_set] = entries;
+          acl_set_build(acl_next_set);
           acl_active_set = acl_next_set;
           acl_next_set++;
           acl_active_version = !acl_active_version;
@@ -733,7 +805,8 @@ package brl_ref_pkg;
   endfunction
 
   function automatic int acl_live_count(bit version);
-    return (version == acl_active_version) ? acl_sets[acl_active_set].size() : acl_staged.num();
+    return (version == acl_active_version) ? acl_set_rules[acl_set_slot(acl_active_set)].size() :
+        acl_staged.num();
   endfunction
 
 endpackage

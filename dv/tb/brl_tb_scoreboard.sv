@@ -93,6 +93,8 @@ module brl_tb_scoreboard
   int lookups_accepted;
   int results_seen;
   int results_checked;
+  int results_unchecked;
+  int check_period;
   int resets_seen;
 
   // Command figures
@@ -171,6 +173,8 @@ module brl_tb_scoreboard
     lookups_accepted = 0;
     results_seen = 0;
     results_checked = 0;
+    results_unchecked = 0;
+    check_period = 1;
     resets_seen = 0;
     latency_min = 1 << 30;
     latency_max = 0;
@@ -547,10 +551,12 @@ module brl_tb_scoreboard
               if (latency != LOOKUP_LATENCY)
                 fail($sformatf("result tag 0x%04h latency %0d", res_tag, latency));
             end
+            // Long tests compare only every check_period-th result with the model
             entry.request = request;
             entry.result = result;
             entry.default_at_result = default_action;
-            checks.push_back(entry);
+            if (check_period <= 1 || results_seen % check_period == 0) checks.push_back(entry);
+            else results_unchecked++;
           end
           result_of_tag[res_tag] = result;
           last_result_cycle = cycle;

@@ -70,7 +70,6 @@ module brl_tests;
   table_route_t table_routes[$];
   bit acl_used[acl_id_t];
 
-  bit thin_on;
   int thin_period;
   bit capture_on;
   seen_result_t captured[$];
@@ -456,6 +455,9 @@ module brl_tests;
     $display("summary: %0d lookups, %0d results checked, %0d commands, %0d table full",
              brl_tb.u_sb.lookups_accepted, brl_tb.u_sb.results_checked, brl_tb.u_sb.completed_seq,
              brl_tb.u_sb.full_count);
+    if (brl_tb.u_sb.results_unchecked != 0)
+      $display("summary: %0d results not compared with the model, by sampling",
+               brl_tb.u_sb.results_unchecked);
     $display("model: %0d ACL answers by a scan of every rule, %0d rule compares", acl_scans,
              acl_rules_compared);
     if (brl_tb.u_sb.latency_samples != 0)
@@ -485,18 +487,6 @@ module brl_tests;
   `include "brl_tests_port.svh"
 
   endclass
-
-  // Sampled model check
-  // Every result still has its tag, order and latency checked by the scoreboard. Only the
-  // model comparison is thinned, by dropping the newest pending check before it is compared.
-  int thin_seen;
-
-  always @(negedge brl_tb.clk) begin
-    if (thin_on && thin_period > 1 && brl_tb.u_sb.results_seen != thin_seen &&
-        brl_tb.u_sb.checks.size() != 0 && $urandom_range(thin_period - 1) != 0)
-      void'(brl_tb.u_sb.checks.pop_back());
-    thin_seen = brl_tb.u_sb.results_seen;
-  end
 
   // Probe results in order
   always @(posedge brl_tb.clk) begin

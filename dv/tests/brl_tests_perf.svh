@@ -133,7 +133,7 @@ static task automatic start_long(input int default_period);
   start();
   thin_period = default_period;
   void'($value$plusargs("SAMPLE=%d", thin_period));
-  thin_on = 1'b1;
+  brl_tb.u_sb.check_period = thin_period;
   capture_on = 1'b0;
   brl_tb.u_cmd.gap_max = 0;
   brl_tb.u_cmd.cpl_ready_percent = 100;
@@ -164,7 +164,7 @@ static task automatic run_probes(input string what, input bit check_route, input
   int load;
   drain();
   load = brl_tb.u_lookup.load_percent;
-  thin_on = 1'b0;
+  brl_tb.u_sb.check_period = 1;
   captured.delete();
   capture_on = 1'b1;
   brl_tb.u_lookup.load_percent = 100;
@@ -177,7 +177,7 @@ static task automatic run_probes(input string what, input bit check_route, input
   capture_on = 1'b0;
   brl_tb.u_lookup.load_percent = load;
   drain();
-  thin_on = 1'b1;
+  brl_tb.u_sb.check_period = thin_period;
 
   wrong   = 0;
   if (captured.size() != probe_keys.size())
