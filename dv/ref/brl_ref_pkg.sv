@@ -347,6 +347,7 @@ package brl_ref_pkg;
 
   // Model state
   route_event_t route_history[route_key_t][$];
+  route_event_t route_last[route_key_t];
   bit [128:0] route_lengths[bit [12:0]];
   int route_count_v4;
   int route_count_v6;
@@ -389,6 +390,7 @@ package brl_ref_pkg;
   // Reset clears both tables, counters and the version; seq numbering carries on
   function automatic void model_reset(int seq_now);
     route_history.delete();
+    route_last.delete();
     route_lengths.delete();
     node_prefixes.delete();
     node_children.delete();
@@ -419,10 +421,14 @@ package brl_ref_pkg;
     malformed_count = 0;
   endfunction
 
-  // Route table
+  // Route table. The latest event of a key answers most questions with one search, and a
+  // key that never held a route reads as the default event, which is absent.
   function automatic bit route_present_at(route_key_t key, int seq, output bit [19:0] nh);
+    route_event_t last;
+    last = route_last[key];
+    nh = last.nh;
+    if (last.seq <= seq) return last.present;
     nh = '0;
-    if (!route_history.exists(key)) return 1'b0;
     for (int i = route_history[key].size() - 1; i >= 0; i--) begin
       if (route_history[key][i].seq <= seq) begin
         nh = route_history[key][i].nh;
@@ -764,6 +770,7 @@ package brl_ref_pkg;
           event_entry.present = (cmd.opcode == OP_ROUTE_ADD);
           event_entry.nh = cmd.nh;
           route_history[key].push_back(event_entry);
+          route_last[key] = event_entry;
           if (!route_lengths.exists({cmd.vrf, cmd.fam})) route_lengths[{cmd.vrf, cmd.fam}] = '0;
           route_lengths[{cmd.vrf, cmd.fam}][key.len] = 1'b1;
           if (event_entry.present) trie_add(key);

@@ -83,10 +83,12 @@ module brl_acl_move_chk
     lookup_key.dport = key_pipe_intake.req.dport;
     lookup_key.proto = key_pipe_intake.req.proto;
     lookup_key.dscp = key_pipe_intake.req.dscp;
-    lookup_match = watch_valid && key_pipe_intake.lookup && !key_pipe_intake.vrf_err
-        && live_q[key_pipe_intake.version]
-        && acl_apply_mask(lookup_key, aclupd_probe_mask[watch_cmd.tuple]) ==
-        acl_apply_mask(watch_cmd.key, watch_cmd.mask);
+    lookup_match = 1'b0;
+    if (watch_valid && key_pipe_intake.lookup && !key_pipe_intake.vrf_err
+        && live_q[key_pipe_intake.version]) begin
+      lookup_match = acl_apply_mask(lookup_key, aclupd_probe_mask[watch_cmd.tuple]) ==
+          acl_apply_mask(watch_cmd.key, watch_cmd.mask);
+    end
   end
 
   always_ff @(posedge clk or negedge rst_sync_n) begin

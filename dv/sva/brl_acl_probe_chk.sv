@@ -172,12 +172,21 @@ module brl_acl_probe_chk
     assert property (!tuple_best_wrong_s3[tuple]);
   end
 
-  // A hit needs a valid lookup, an equal key and the live bit of its version
-  for (genvar tuple = 0; tuple < NUM_TUPLES; tuple++) begin : g_filter
-    for (genvar option = 0; option < TUPLE_OPTIONS; option++) begin : g_option
-      hit_needs_live :
-      assert property (entry_match_s3[tuple][option][MATCH_W-1] |-> allowed_s3[tuple][option]);
+  // A hit needs a valid lookup, an equal key and the live bit of its version.
+  // The options of a tuple share one property to keep the assertion count down.
+  logic [NUM_TUPLES-1:0][TUPLE_OPTIONS-1:0] hit_s3;
+
+  always_comb begin
+    for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
+      for (int option = 0; option < TUPLE_OPTIONS; option++) begin
+        hit_s3[tuple][option] = entry_match_s3[tuple][option][MATCH_W-1];
+      end
     end
+  end
+
+  for (genvar tuple = 0; tuple < NUM_TUPLES; tuple++) begin : g_filter
+    hit_needs_live :
+    assert property ((hit_s3[tuple] & ~allowed_s3[tuple]) == '0);
   end
 
   // Coverage

@@ -37,7 +37,7 @@ module brl_acl_upd_chk
 
   // Bank contents as written through the grants. The checker keeps its own
   // copy because the banks live in brl_acl_probe.
-  acl_bucket_t                                   shadow_q       [NUM_TUPLES][2] [ACL_BUCKETS];
+  acl_bucket_t                                   shadow_q       [NUM_TUPLES][2][ACL_BUCKETS];
   logic        [NUM_TUPLES-1:0][1:0]             read_return_q;
   logic        [NUM_TUPLES-1:0][1:0][ACL_AW-1:0] read_addr_q;
   logic        [   SINCE_W-1:0]                  since_flip_q;
@@ -54,33 +54,62 @@ module brl_acl_upd_chk
   logic        [   TALLY_W-1:0]                  clean_writes_q;
   logic                                          write_pending;
   logic                                          displacing;
-  acl_bucket_t                                   shadow_read    [NUM_TUPLES][2];
+  logic        [NUM_TUPLES-1:0][1:0]             read_wrong;
+  logic        [NUM_TUPLES-1:0][1:0]             waiting_q;
+  acl_acc_t    [           1:0]                  acc_q;
+  logic        [           1:0]                  acc_same;
 
-  // Only the word read goes into the property, so the simulator samples one
-  // bucket per way instead of copying the whole shadow every clock.
-  for (genvar t = 0; t < NUM_TUPLES; t++) begin : g_shadow_read
-    for (genvar w = 0; w < 2; w++) begin : g_way
-      assign shadow_read[t][w] = shadow_q[t][w][read_addr_q[t][w]];
+  // Read data against the shadow. The shadow word is fetched only for a read
+  // that returns, because copying a bucket per tuple and way every clock was
+  // a large share of the simulation time.
+  always_comb begin
+    for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
+      for (int way = 0; way < 2; way++) begin
+        read_wrong[tuple][way] = 1'b0;
+        if (read_return_q[tuple][way]) begin
+          read_wrong[tuple][way] = probe_aclupd_rdata[tuple][way] !=
+              shadow_q[tuple][way][read_addr_q[tuple][way]];
+        end
+      end
     end
   end
+
+  // Requests waiting for a grant, against one copy of each way's access word
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting_q <= '0;
+    end else begin
+      waiting_q <= aclupd_arb_valid & ~arb_aclupd_grant;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    acc_q <= aclupd_arb_acc;
+  end
+
+  assign acc_same[0] = aclupd_arb_acc[0] == acc_q[0];
+  assign acc_same[1] = aclupd_arb_acc[1] == acc_q[1];
 
   default clocking @(posedge clk);
   endclocking
 
   default disable iff (!rst_n);
 
-  function automatic logic [1:0] only_inactive();
-    return aclupd_version ? 2'b01 : 2'b10;
+  // The helpers take the version as an argument, so that the stash check
+  // below can stay out of line
+  function automatic logic [1:0] only_inactive(input logic version);
+    return version ? 2'b01 : 2'b10;
   endfunction
 
   // Equal apart from the inactive live bit
-  function automatic logic same_active(input acl_entry_t prior, input acl_entry_t written);
+  function automatic logic same_active(input acl_entry_t prior, input acl_entry_t written,
+                                       input logic version);
     acl_entry_t masked_prior;
     acl_entry_t masked_written;
     masked_prior = prior;
     masked_written = written;
-    masked_prior.live[!aclupd_version] = 1'b0;
-    masked_written.live[!aclupd_version] = 1'b0;
+    masked_prior.live[!version] = 1'b0;
+    masked_written.live[!version] = 1'b0;
     return masked_prior == masked_written;
   endfunction
 
@@ -108,11 +137,13 @@ module brl_acl_upd_chk
     prior = shadow_q[tuple][way][addr];
     ok    = 1'b1;
     for (int slot = 0; slot < ACL_ENTRIES; slot++) begin
-      if (!same_active(prior[slot], wdata[slot])) begin
+      if (!same_active(prior[slot], wdata[slot], aclupd_version)) begin
         if (prior[slot].live != 2'b00 && !copy_elsewhere(tuple, way, prior[slot])) begin
           ok = 1'b0;
         end
-        if (wdata[slot].live != 2'b00 && wdata[slot].live != only_inactive() && !copy_elsewhere(
+        if (wdata[slot].live != 2'b00 && wdata[slot].live != only_inactive(
+                aclupd_version
+            ) && !copy_elsewhere(
                 tuple, way, wdata[slot]
             )) begin
           ok = 1'b0;
@@ -122,10 +153,10 @@ module brl_acl_upd_chk
     return ok;
   endfunction
 
-  function automatic acl_entry_t cleaned(input acl_entry_t entry);
+  function automatic acl_entry_t cleaned(input acl_entry_t entry, input logic version);
     acl_entry_t result;
     result = entry;
-    result.live[!aclupd_version] = entry.live[aclupd_version];
+    result.live[!version] = entry.live[version];
     return result;
   endfunction
 
@@ -137,21 +168,22 @@ module brl_acl_upd_chk
     prior = shadow_q[tuple][way][addr];
     ok    = 1'b1;
     for (int slot = 0; slot < ACL_ENTRIES; slot++) begin
-      if (wdata[slot] != cleaned(prior[slot])) begin
+      if (wdata[slot] != cleaned(prior[slot], aclupd_version)) begin
         ok = 1'b0;
       end
     end
     return ok;
   endfunction
 
-  function automatic logic stash_change_ok(input acl_entry_t prior, input acl_entry_t written);
+  function automatic logic stash_change_ok(input acl_entry_t prior, input acl_entry_t written,
+                                           input logic version, input logic cleanup);
     if (prior == written) begin
       return 1'b1;
-    end else if (aclupd_cleanup) begin
-      return written == cleaned(prior);
+    end else if (cleanup) begin
+      return written == cleaned(prior, version);
     end else begin
-      return same_active(prior, written) ||
-          (prior.live == 2'b00 && written.live == only_inactive());
+      return same_active(prior, written, version) ||
+          (prior.live == 2'b00 && written.live == only_inactive(version));
     end
   endfunction
 
@@ -342,6 +374,8 @@ module brl_acl_upd_chk
     logic        [TUPLE_IDX_W-1:0] write_tuple;
     logic        [     ACL_AW-1:0] write_addr;
     acl_bucket_t                   write_data;
+    logic                          command_write_wrong;
+    logic                          cleanup_write_wrong;
 
     always_comb begin
       write_seen  = 1'b0;
@@ -356,17 +390,25 @@ module brl_acl_upd_chk
       write_data = aclupd_arb_acc[way].wdata;
     end
 
+    // The write checks run only in a clock with a write
+    always_comb begin
+      command_write_wrong = 1'b0;
+      cleanup_write_wrong = 1'b0;
+      if (write_seen && aclupd_init_done && !aclupd_cleanup) begin
+        command_write_wrong = !command_write_ok(write_tuple, 1'(way), write_addr, write_data);
+      end
+      if (write_seen && aclupd_cleanup) begin
+        cleanup_write_wrong = !cleanup_write_ok(write_tuple, 1'(way), write_addr, write_data);
+      end
+    end
+
     // Every rule a stage write displaces, or copies in, has an identical copy
     // elsewhere, so a rule being moved is found at every clock.
     command_write_keeps_rules :
-    assert property (write_seen && aclupd_init_done && !aclupd_cleanup |-> command_write_ok(
-        write_tuple, 1'(way), write_addr, write_data
-    ));
+    assert property (!command_write_wrong);
 
     cleanup_write_copies_active :
-    assert property (write_seen && aclupd_cleanup |-> cleanup_write_ok(
-        write_tuple, 1'(way), write_addr, write_data
-    ));
+    assert property (!cleanup_write_wrong);
   end
 
   // Copy before clear relies on one stage write at a time
@@ -376,31 +418,51 @@ module brl_acl_upd_chk
   // Stash entries change only in the ways a stage command or a cleanup may
   // The ring of one tuple moves on by one entry in every clock, and an entry
   // changes on the way only as a stage command or a cleanup may change it
-  function automatic logic stash_step_ok(input acl_stash_t prior, input acl_stash_t now);
+  function automatic logic stash_step_ok(input acl_stash_t prior, input acl_stash_t now,
+                                         input logic version, input logic cleanup);
+    /*verilator no_inline_task*/
     logic ok;
     ok = 1'b1;
     for (int slot = 0; slot < STASH_ENTRIES; slot++) begin
-      ok &= stash_change_ok(prior[(slot+1)%STASH_ENTRIES], now[slot]);
+      ok &= stash_change_ok(prior[(slot+1)%STASH_ENTRIES], now[slot], version, cleanup);
     end
     return ok;
   endfunction
 
+  // A ring that only turned needs no entry by entry check. We keep last
+  // clock's stash already turned by one entry, per tuple with constant
+  // indices, because slicing the stash port with a loop variable cost more
+  // than the check itself.
   for (genvar tuple = 0; tuple < NUM_TUPLES; tuple++) begin : g_stash
+    acl_stash_t turned_q;
+    logic       step_wrong;
+
+    always_ff @(posedge clk) begin
+      turned_q <= {aclupd_probe_stash[tuple][0], aclupd_probe_stash[tuple][STASH_ENTRIES-1:1]};
+    end
+
+    always_comb begin
+      step_wrong = 1'b0;
+      if (aclupd_probe_stash[tuple] != turned_q) begin
+        step_wrong = !stash_step_ok(
+          {
+            turned_q[STASH_ENTRIES-2:0], turned_q[STASH_ENTRIES-1]
+          },
+          aclupd_probe_stash[tuple],
+          aclupd_version,
+          aclupd_cleanup
+        );
+      end
+    end
+
     stash_change :
-    assert property (aclupd_init_done && $past(
-        aclupd_init_done
-    ) |-> stash_step_ok(
-        $past(aclupd_probe_stash[tuple]), aclupd_probe_stash[tuple]
-    ));
+    assert property (aclupd_init_done && $past(aclupd_init_done) |-> !step_wrong);
   end
 
   for (genvar tuple = 0; tuple < NUM_TUPLES; tuple++) begin : g_tuple
     for (genvar way = 0; way < 2; way++) begin : g_way
       request_held :
-      assert property (aclupd_arb_valid[tuple][way] && !arb_aclupd_grant[tuple][way] |=>
-          aclupd_arb_valid[tuple][way] && $stable(
-          aclupd_arb_acc[way]
-      ));
+      assert property (waiting_q[tuple][way] |-> aclupd_arb_valid[tuple][way] && acc_same[way]);
 
       cleanup_write_after_drain :
       assert property (arb_aclupd_grant[tuple][way] && aclupd_cleanup
@@ -411,8 +473,7 @@ module brl_acl_upd_chk
           |-> aclupd_arb_acc[way].we && aclupd_arb_acc[way].wdata == '0);
 
       read_data_matches :
-      assert property (read_return_q[tuple][way]
-          |-> probe_aclupd_rdata[tuple][way] == shadow_read[tuple][way]);
+      assert property (!read_wrong[tuple][way]);
     end
   end
 

@@ -65,16 +65,23 @@ module brl_slot_arb_chk
         lpmupd_arb_host_valid[way]);
   end
 
-  for (genvar tuple = 0; tuple < NUM_TUPLES; tuple++) begin : g_tuple
-    for (genvar way = 0; way < 2; way++) begin : g_way
-      grant_ok :
-      assert property (arb_aclupd_grant[tuple][way] |->
-          aclupd_arb_valid[tuple][way] && !probe_arb_acl_use);
-      held :
-      assert property (aclupd_arb_valid[tuple][way] && !arb_aclupd_grant[tuple][way] |=>
-          aclupd_arb_valid[tuple][way]);
+  // The ACL banks of every tuple and way share one property of each kind, so
+  // that the simulator evaluates two properties a clock instead of 64
+  logic [NUM_TUPLES-1:0][1:0] acl_waiting_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acl_waiting_q <= '0;
+    end else begin
+      acl_waiting_q <= aclupd_arb_valid & ~arb_aclupd_grant;
     end
   end
+
+  acl_grant_ok :
+  assert property ((arb_aclupd_grant & ~aclupd_arb_valid) == '0
+      && (!probe_arb_acl_use || arb_aclupd_grant == '0));
+  acl_held :
+  assert property ((acl_waiting_q & ~aclupd_arb_valid) == '0);
 
   // Requests held until granted
   root_held :
@@ -195,12 +202,18 @@ module brl_slot_arb_chk
     assert property (host_wait_q[way] < wait_bound(STG_HOST_ACC));
   end
 
-  for (genvar tuple = 0; tuple < NUM_TUPLES; tuple++) begin : g_acl_wait
-    for (genvar way = 0; way < 2; way++) begin : g_way
-      bound :
-      assert property (acl_wait_q[tuple][way] < wait_bound(STG_ACL_ACC));
+  logic [NUM_TUPLES-1:0][1:0] acl_wait_over;
+
+  always_comb begin
+    for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
+      for (int way = 0; way < 2; way++) begin
+        acl_wait_over[tuple][way] = acl_wait_q[tuple][way] >= wait_bound(STG_ACL_ACC);
+      end
     end
   end
+
+  acl_wait_bound :
+  assert property (acl_wait_over == '0);
 
   // Cover points
   cov_forced_bubble :
