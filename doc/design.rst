@@ -659,11 +659,11 @@ Cover point                            Checker                Hit when
 The long tests of ``make perf`` compare only every 64th result with the
 reference model while updates stream, and every result of their probe passes.
 ``route_flap`` and ``rotated_fill`` compare every result, and ``+SAMPLE=n``
-sets another period. The scoreboard still checks the tag, order
-and latency of every result, and every checker property runs in full in every
-test. The summary line of a test gives the number of results compared with the
-model and, where sampling left some out, how many. In ``make test`` every
-result is compared.
+sets another period. The scoreboard still checks the tag, order and latency of
+every result, and every checker property runs in full in every test. The
+summary line of a test gives the number of results compared with the model and,
+where sampling left some out, how many. In ``make test`` every result is
+compared.
 
 The model answers an ACL lookup by a scan over every rule of the version, in
 order of priority and then tuple, so the first match wins. To keep that scan

@@ -44,6 +44,17 @@ module brl_acl_probe_chk
     entry_match_s3 <= entry_match_s2;
   end
 
+  // Hit flags of every option
+  logic [NUM_TUPLES-1:0][TUPLE_OPTIONS-1:0] hit_s3;
+
+  always_comb begin
+    for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
+      for (int option = 0; option < TUPLE_OPTIONS; option++) begin
+        hit_s3[tuple][option] = entry_match_s3[tuple][option][MATCH_W-1];
+      end
+    end
+  end
+
   // The registered tuple match is the hit of one of its entries
   logic [NUM_TUPLES-1:0] tuple_best_wrong_s3;
 
@@ -73,6 +84,7 @@ module brl_acl_probe_chk
   always_comb begin
     for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
       copies_differ_s3[tuple] = 1'b0;
+      if ($countones(hit_s3[tuple]) < 2) continue;
       for (int first = 0; first < TUPLE_OPTIONS; first++) begin
         for (int second = first + 1; second < TUPLE_OPTIONS; second++) begin
           if (entry_match_s3[tuple][first][MATCH_W-1]
@@ -174,16 +186,6 @@ module brl_acl_probe_chk
 
   // A hit needs a valid lookup, an equal key and the live bit of its version.
   // The options of a tuple share one property to keep the assertion count down.
-  logic [NUM_TUPLES-1:0][TUPLE_OPTIONS-1:0] hit_s3;
-
-  always_comb begin
-    for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
-      for (int option = 0; option < TUPLE_OPTIONS; option++) begin
-        hit_s3[tuple][option] = entry_match_s3[tuple][option][MATCH_W-1];
-      end
-    end
-  end
-
   for (genvar tuple = 0; tuple < NUM_TUPLES; tuple++) begin : g_filter
     hit_needs_live :
     assert property ((hit_s3[tuple] & ~allowed_s3[tuple]) == '0);
