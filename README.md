@@ -75,8 +75,8 @@ them. Cells and slack come from the synthesis reports, before placement.
 | Throughput, both engines saturated | at least 31 per 32 clocks | worst 32-clock window 31; 7,964 results in 8,174 clocks (small), 8,172 (large) | `latency_throughput` (`make test`) |
 | Route command at 90% lookups | at most 400 clocks on a 100K-prefix table | not measured yet on the 100K-prefix table (known issues) | `perf_route_mix` (`make perf`, large build) |
 | Route command at 100% lookups | none | mean 382.3 clocks (small), 385.8 (large), 114 commands | `latency_throughput` (`make test`) |
-| ACL insert at 50% load, 90% lookups | at most 200 clocks | mean 35.2 clocks over 1,638 inserts from 45% to 50% load (large); 26.3 (small) and 27.4 (large) in the unit test | `perf_acl_load` (`make perf`), `unit_acl_upd` (`make test`) |
-| ACL command after a commit | none | accepted 5 clocks after the commit completes, after batches of 16, 200 and 1,000 adds; it completes 422, 4,610 and 23,146 clocks later, behind the cleanup | `perf_acl_load` (`make perf`, large build) |
+| ACL insert at 50% load, 90% lookups | at most 200 clocks | mean 34.9 clocks over 1,638 inserts from 45% to 50% load (large); 26.3 (small) and 27.4 (large) in the unit test | `perf_acl_load` (`make perf`), `unit_acl_upd` (`make test`) |
+| ACL command after a commit | none | accepted 5 clocks after the commit completes, after batches of 16, 200 and 1,000 adds; it completes 407, 4,931 and 22,706 clocks later, behind the cleanup | `perf_acl_load` (`make perf`, large build) |
 | ACL capacity | 16K rules | 16,384 rules over 16 tuples, no table full, every rule matches | `cap_acl` (`make perf`, large build) |
 | Host route capacity | 64K IPv6 /128 | 65,536 host routes, no table full, every one matches | `cap_host` (`make perf`, large build) |
 | Route capacity | 256K IPv4 and 64K IPv6 | not measured yet (known issues) | `cap_routes` (`make perf`, large build) |
@@ -85,7 +85,7 @@ them. Cells and slack come from the synthesis reports, before placement.
 | Setup slack at 400 MHz, slow corner | no negative slack | +701 ps on clocked paths; see known issues for the reset | `make synth BUILD=small` |
 | Cells, large build | none | 407,038 cells and 1,548 SRAM macros (brl_acl_probe 173,596, brl_lpm_pipe 101,007, brl_acl_upd 83,857, brl_lpm_upd 24,011, brl_alloc 13,463, brl_cmd 7,188, brl_key 3,788, glue 128) | `make synth BUILD=large` |
 | Line and branch coverage | 90% each | 97.5% of lines (2,345 of 2,406) and 98.3% of branches (704 of 716); 55 of 55 cover points hit | `make coverage` |
-| Simulation speed, large build, 90% lookups | 20,000 clocks per second | 9,863 clocks per second (`route_random`); small build 15,385 | `make test` (each test prints it) |
+| Simulation speed, large build, 90% lookups | 20,000 clocks per second | 16,860 clocks per second (`route_random`, best of three runs on a loaded machine); small build 24,136 | `make test` (each test prints it) |
 | CI wall-clock time | about 30 minutes | 34 minutes for all six targets, on an 8-core machine that was also running long layout, synthesis and simulation jobs | `.ci/run` |
 
 Cells per unit from `make synth BUILD=small`, against the budgets of the
@@ -144,10 +144,11 @@ known after reset, and 13 commands and 26 lookups match the model.
   (with its 20 ps margin) reaches the flow's buffer limit, in brl_cmd on the
   paths from its input ports into its command queues. The other four units
   have not been laid out.
-- The large build's top-level testbench runs at about 9,900 clocks per second
-  in `route_random`, half the target of 20,000. The design's own evaluation
-  dominates the profile, above all the probe's care masks, which are worked
-  out again for every candidate in every clock.
+- The large build's top-level testbench runs at 13,000 to 17,000 clocks per
+  second in `route_random` on a loaded machine, below the target of 20,000.
+  The design's own evaluation dominates the profile. Under callgrind the
+  probe's per-tuple compare blocks take 56% of the instructions of a short
+  `route_random`, and the checkers, scoreboard and model a few percent each.
 - CI took 34 minutes, above the aim of about half an hour, on a machine
   that was running other jobs as well. The unit testbenches' compiles set the
   time (brl_alloc 826 s, brl_lpm_upd 703 s and brl_acl_upd 591 s, one make
@@ -176,7 +177,11 @@ known after reset, and 13 commands and 26 lookups match the model.
   (256K IPv4 and 64K IPv6 prefixes), `cap_v6_48` and `route_flap` have not
   finished a run on the current sources, so the route command figure and the
   rated route capacity are not measured. At about 6,000 clocks per second on
-  a shared machine, `cap_host` alone took 40 minutes.
+  a shared machine, `cap_host` alone took 40 minutes. Since the speed work it
+  ran at 12,974 and 16,130 clocks per second in two full runs on a loaded
+  machine, 11 and 14 minutes of wall time. A reduced `perf_route_mix` with 30,000 prefixes (`+PREFIXES=30000`)
+  gave a mean of 116.9 clocks per route add and 96.8 per delete, which is not
+  the requirement's 100K-prefix figure.
 - `make synth BUILD=large` reports -6.9 ns on clocked paths before
   placement. The worst path has 1.1 ns of logic in the last trie level and
   then one unbuffered net that drives 256 SRAM macro address pins, which
