@@ -342,9 +342,13 @@ package brl_pkg;
   // Longest free run of any page, per bank (0 when the bank has no free granule)
   typedef logic [ALLOC_BANKS-1:0][CLASS_W-1:0] alloc_class_t;
 
-  // Fixed hashes. Each is a CRC-16 of the key, reduced to the table's index
-  // width. We precompute the CRC as a constant XOR matrix at elaboration, so
-  // every output bit is one XOR tree and simulation stays fast.
+  // Fixed hashes
+  // An index is the key, read as a polynomial over GF(2), modulo a primitive
+  // polynomial of the index width, XORed with a constant offset per way. Two
+  // key bits then move the index the same way only if their positions differ
+  // by a multiple of 2^width - 1, and no key bit is ignored. We precompute each
+  // hash as a constant XOR matrix at elaboration, so every index bit is one XOR
+  // tree and simulation stays fast.
   //
   // An ACL key is first folded to at most 32 bits and only the fold goes
   // through the matrix, which costs about a third of a full 315-bit matrix. The
@@ -354,59 +358,68 @@ package brl_pkg;
   localparam int ACL_FOLD_W = 32;
   localparam int ACL_FOLD_USED[2] = '{32, 29};
   localparam int HOST_KEY_W = VRF_W + ADDR_W;
-  localparam logic [15:0] HASH_POLY[2] = '{16'h1021, 16'h8005};
-  localparam logic [15:0] HASH_SEED[2] = '{16'h1D0F, 16'hFFFF};
+  localparam logic [15:0] HASH_OFFSET[2] = '{16'h1D0F, 16'hFFFF};
 
-  typedef logic [15:0][ACL_FOLD_W-1:0] acl_hash_matrix_t;
-  typedef logic [15:0][HOST_KEY_W-1:0] host_hash_matrix_t;
+  typedef logic [ACL_AW-1:0][ACL_FOLD_W-1:0] acl_hash_matrix_t;
+  typedef logic [HOST_AW-1:0][HOST_KEY_W-1:0] host_hash_matrix_t;
 
-  function automatic logic [15:0] crc16_step(input logic [15:0] crc, input logic bit_in,
-                                             input logic [15:0] poly);
-    return {crc[14:0], 1'b0} ^ ((crc[15] ^ bit_in) ? poly : 16'h0000);
+  // Primitive polynomials without their top term, for the index widths of the
+  // three builds. A width missing here gets zero, which leaves most key bits
+  // out of the index, so the column check of make test fails on it.
+  //
+  // Way 1 of width 1 (the formal build's ACL) takes x, so its index is fold
+  // position 0 alone. With x + 1 in both ways, both indexes would be the key's
+  // parity, every key would get the same pair of buckets and no cuckoo path
+  // could exist.
+  function automatic logic [15:0] hash_poly(input int width, input logic way);
+    case (width)
+      1: return way ? 16'h0000 : 16'h0001;
+      2: return 16'h0003;
+      7: return way ? 16'h0039 : 16'h0065;
+      9: return way ? 16'h016D : 16'h0173;
+      10: return way ? 16'h031D : 16'h001B;
+      14: return way ? 16'h00CF : 16'h3303;
+      default: return 16'h0000;
+    endcase
   endfunction
 
-  function automatic logic [15:0] acl_crc(input logic [ACL_FOLD_W-1:0] bits, input logic way);
-    logic [15:0] crc;
-    crc = HASH_SEED[way];
-    for (int i = 0; i < ACL_FOLD_USED[way]; i++) crc = crc16_step(crc, bits[i], HASH_POLY[way]);
-    return crc;
+  function automatic logic [16:0] hash_times_x(input logic [16:0] value, input int width,
+                                               input logic way);
+    logic [16:0] product;
+    product = value << 1;
+    if (product[width]) product ^= (17'd1 << width) | 17'(hash_poly(width, way));
+    return product;
   endfunction
 
-  function automatic logic [15:0] host_crc(input logic [HOST_KEY_W-1:0] bits, input logic way);
-    logic [15:0] crc;
-    crc = HASH_SEED[way];
-    for (int i = 0; i < HOST_KEY_W; i++) crc = crc16_step(crc, bits[i], HASH_POLY[way]);
-    return crc;
-  endfunction
-
+  // Column i holds x^i modulo the polynomial
   function automatic acl_hash_matrix_t acl_hash_matrix(input logic way);
     acl_hash_matrix_t m;
-    logic [15:0] column;
+    logic [16:0] column;
     m = '0;
+    column = 17'd1;
     for (int i = 0; i < ACL_FOLD_USED[way]; i++) begin
-      column = acl_crc(ACL_FOLD_W'(1) << i, way) ^ acl_crc('0, way);
-      for (int j = 0; j < 16; j++) m[j][i] = column[j];
+      for (int j = 0; j < ACL_AW; j++) m[j][i] = column[j];
+      column = hash_times_x(column, ACL_AW, way);
     end
     return m;
   endfunction
 
   function automatic host_hash_matrix_t host_hash_matrix(input logic way);
     host_hash_matrix_t m;
-    logic [15:0] column;
+    logic [16:0] column;
+    column = 17'd1;
     for (int i = 0; i < HOST_KEY_W; i++) begin
-      column = host_crc(HOST_KEY_W'(1) << i, way) ^ host_crc('0, way);
-      for (int j = 0; j < 16; j++) m[j][i] = column[j];
+      for (int j = 0; j < HOST_AW; j++) m[j][i] = column[j];
+      column = hash_times_x(column, HOST_AW, way);
     end
     return m;
   endfunction
 
   localparam acl_hash_matrix_t ACL_HASH_MATRIX[2] = '{acl_hash_matrix(1'b0), acl_hash_matrix(1'b1)};
-  localparam logic [15:0] ACL_HASH_BASE[2] = '{acl_crc('0, 1'b0), acl_crc('0, 1'b1)};
   localparam host_hash_matrix_t HOST_HASH_MATRIX[2] = '{
       host_hash_matrix(1'b0),
       host_hash_matrix(1'b1)
   };
-  localparam logic [15:0] HOST_HASH_BASE[2] = '{host_crc('0, 1'b0), host_crc('0, 1'b1)};
 
   // A call with a variable way builds both hashes and a mux
   function automatic logic [ACL_AW-1:0] acl_hash(input acl_key_t key, input logic way);
@@ -424,7 +437,7 @@ package brl_pkg;
 
     for (int w = 0; w < 2; w++) begin
       for (int j = 0; j < ACL_AW; j++) begin
-        index[w][j] = ^(folded[w] & ACL_HASH_MATRIX[w][j]) ^ ACL_HASH_BASE[w][j];
+        index[w][j] = ^(folded[w] & ACL_HASH_MATRIX[w][j]) ^ HASH_OFFSET[w][j];
       end
     end
     return index[way];
@@ -434,7 +447,7 @@ package brl_pkg;
                                                    input logic [ADDR_W-1:0] addr, input logic way);
     logic [HOST_AW-1:0] index;
     for (int j = 0; j < HOST_AW; j++) begin
-      index[j] = ^({vrf, addr} & HOST_HASH_MATRIX[way][j]) ^ HOST_HASH_BASE[way][j];
+      index[j] = ^({vrf, addr} & HOST_HASH_MATRIX[way][j]) ^ HASH_OFFSET[way][j];
     end
     return index;
   endfunction

@@ -95,6 +95,9 @@ for test in ${TOP_TESTS:-}; do
 done
 wait
 
+# Index columns of the fixed hashes, every build's widths, through slang
+python3 dv/scripts/hash_columns.py >"$OUT/logs/hash_columns.log" 2>&1
+
 # Build times, then results with the wall time of each run
 [ -f "$OUT/tb.seconds" ] && echo "build: top-level testbench $(cat "$OUT/tb.seconds") s"
 for unit in ${UNIT_TESTS:-}; do
@@ -106,6 +109,7 @@ done
 for test in ${TOP_TESTS:-}; do
   record "$test" "$OUT/logs/$test.log"
 done
+record hash_columns "$OUT/logs/hash_columns.log"
 
 [ -n "$failed_names" ] && echo "failed:$failed_names"
 echo "known issues: $known"
