@@ -334,10 +334,57 @@ before its commit.
 
 Bucket addresses come from ``acl_hash`` in ``brl_pkg``, which the engine uses
 too. The masked key is folded by XOR to 32 bits for way 0 and to 29 bits for
-way 1, and each fold goes through a CRC-16 matrix cut to the bucket address
-width. The two fold widths keep the ways independent, so two keys that differ
-in two bits never share both buckets. The fold costs about a third of a full
-315-bit matrix.
+way 1. We read the fold as a polynomial over GF(2), reduce it modulo a
+primitive polynomial whose degree is the bucket address width, and XOR in a
+constant offset per way. All of it is a constant XOR matrix, so every address
+bit is one XOR tree of the masked key, and the fold costs about a third of a
+full 315-bit matrix. ``host_hash`` is built the same way over the 140 bits of
+VRF and address, without a fold.
+
+The point of this form is what it does to single key bits. Fold position i
+moves the address by x^i modulo the polynomial, and for a primitive
+polynomial of degree n these columns are distinct and nonzero over any
+2^n - 1 consecutive positions. With 7 address bits (small build) or 9 (large
+build), every fold position of a way therefore moves the address in its own
+way. Two key bits share a column in one way only when the fold puts them on
+the same position, 32 or 29 bits apart, and because the widths differ no two
+bits share both. So two keys that differ in one or two bits never share both
+buckets. For example, destination ports 4 and 8 in otherwise equal keys get
+different buckets in both ways. The CRC-16 hash used before gave way 1 the
+same column for destination port bits 1 to 7, because the low bits of a
+CRC-16 come from its last few steps.
+
+The polynomials are listed in ``hash_poly`` without their top term:
+
+=======  ===========  ================  ================  =========================
+Build    ACL address  ACL ways 0 and 1  Host address      Host ways 0 and 1
+=======  ===========  ================  ================  =========================
+small    7 bits       0x65, 0x39        10 bits           0x01B, 0x31D
+large    9 bits       0x173, 0x16D      14 bits           0x3303, 0x0CF
+formal   1 bit        x + 1, x          2 bits            x^2 + x + 1 in both
+=======  ===========  ================  ================  =========================
+
+Among the primitive polynomials of each width we took, for the two ACL widths,
+a pair with few ones in its columns. Over both ways of the small build the
+matrix holds 158 ones where the CRC-16 matrix held 164 (counted from the
+columns that ``hash_columns`` prints), so the hash is no larger and no deeper
+than before. The formal build is the odd one. A one-bit
+address that sees every key bit is the key's parity, and with parity in both
+ways every key would get the same pair of buckets and no cuckoo path could
+exist. Way 1 there takes x, so its address is fold position 0 alone (key bits
+0, 29, 58 and so on). Its host ways hash alike, which no proof relies on.
+
+``dv/scripts/hash_columns.py`` checks all of this on the package's own
+functions, and ``make test`` runs it as ``hash_columns`` in each build. Slang
+evaluates both hashes of the small, large and formal builds for every key bit
+alone, and the script prints the column of every key bit and the rank of each
+way. It fails when a column is zero, when two bits of one key field share a
+column in a way while sitting on different fold positions, when two key bits
+share a column in both ways, or when a way's rank is below its address width.
+A field with more positions than the address has nonzero columns (every field
+in the formal build) must use every nonzero column instead, and the check
+across ways is then skipped. Way 1 of a one-bit address may ignore key bits
+but must differ from way 0.
 
 The probe does not pipeline the masks either. It reads a tuple's mask in cycle
 0 for the hash and again in cycle 2 for the compare. This is safe because the
@@ -769,13 +816,16 @@ The ``brl_acl_move`` harness runs the real ``brl_acl_upd`` and
 ``brl_acl_probe``, with the bank slots granted as ``brl_slot_arb`` does. All
 commands go to tuple 0, one at a time. Every rule matches on the destination
 port alone, and its key is three bits wide, so eight rules compete for four
-buckets and the stash. The key bits sit at port bits 0, 1 and 5. Bit 0 moves
-neither home bucket, bit 1 moves only the way-1 bucket and bit 5 moves both,
-whereas with the three low port bits every rule has the same way-0 bucket and
-no cuckoo path exists. The solver picks adds, deletes and commits, when to
-take each completion, and a lookup in any clock. A lookup samples the active
-version, as ``brl_key`` does, or the inactive one, which shows staged rules
-before their commit. One key is watched for the whole trace.
+buckets and the stash. In the formal build way 0 hashes the key's parity and
+way 1 sees port bit 15 but no lower port bit. Key bit 0 goes to port bits 0
+and 1 and moves neither home bucket, key bit 1 goes to port bits 2 and 15 and
+moves only the way-1 bucket, and key bit 2 goes to port bit 15 and moves both
+(port bit 15 carries the XOR of key bits 1 and 2). Each pair of home buckets
+then holds two rules, and cuckoo paths exist. The solver picks adds, deletes
+and commits, when to take each completion, and a lookup in any clock. A lookup
+samples the active version, as ``brl_key`` does, or the inactive one, which
+shows staged rules before their commit. One key is watched for the whole
+trace.
 
 A lookup of the watched key must hit that rule on the probe's result port, in
 cycle ``STG_MERGE`` (7 in the formal build), in two cases:

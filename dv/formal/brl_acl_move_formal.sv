@@ -102,16 +102,15 @@ module brl_acl_move_formal
   // destination port alone, and its rule index is its key. Way 0 of the formal
   // build hashes the key's parity and way 1 sees port bit 15 but no lower port
   // bit. Key bit 0 goes to port bits 0 and 1 and moves neither home bucket, key
-  // bit 1 to port bit 2 moves the way-0 bucket only, and key bit 2 to port bit
-  // 15 moves both. Each pair of home buckets then holds two rules, and cuckoo
-  // paths exist.
+  // bit 1 to port bits 2 and 15 moves the way-1 bucket only, and key bit 2 to
+  // port bit 15 moves both. Port bit 15 carries the XOR of key bits 1 and 2.
   function automatic logic [15:0] key_port(input logic [KEY_BITS-1:0] key);
     logic [15:0] port;
     port = '0;
     port[0] = key[0];
     port[1] = key[0];
     port[2] = key[1];
-    port[15] = key[2];
+    port[15] = key[1] ^ key[2];
     return port;
   endfunction
 
