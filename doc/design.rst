@@ -367,12 +367,17 @@ formal   1 bit        x + 1, x          2 bits            x^2 + x + 1 in both
 Among the primitive polynomials of each width we took, for the two ACL widths,
 a pair with few ones in its columns. Over both ways of the small build the
 matrix holds 158 ones where the CRC-16 matrix held 164 (counted from the
-columns that ``hash_columns`` prints), so the hash is no larger and no deeper
-than before. The formal build is the odd one. A one-bit
-address that sees every key bit is the key's parity, and with parity in both
-ways every key would get the same pair of buckets and no cuckoo path could
-exist. Way 1 there takes x, so its address is fold position 0 alone (key bits
-0, 29, 58 and so on). Its host ways hash alike, which no proof relies on.
+columns that ``hash_columns`` prints), and the XOR depth is the same. The
+mapped probe still grew, from 51,340 to 53,447 cells in ``make synth
+BUILD=small UNIT=brl_acl_probe``. We think this is because the old way-1
+rows were close to the parity of the whole key, which the mapper can share
+between rows. The growth is listed in the README's known issues.
+
+The formal build is the odd one. A one-bit address that sees every key bit is
+the key's parity, and with parity in both ways every key would get the same
+pair of buckets and no cuckoo path could exist. Way 1 there takes x, so its
+address is fold position 0 alone (key bits 0, 29, 58 and so on). Its host ways
+hash alike, which no proof relies on.
 
 ``dv/scripts/hash_columns.py`` checks all of this on the package's own
 functions, and ``make test`` runs it as ``hash_columns`` in each build. Slang

@@ -59,7 +59,9 @@ make perf                       # long tests: full-size figures, capacity and al
 CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test-builds
 SEED=11` (the tests of both builds), `make coverage`, `make formal` (beside the
 test builds) and `make mutants`. Every test prints `TEST PASSED` or `TEST
-FAILED`, and each build's run closes with a count line. A test listed in
+FAILED`, and each build's run closes with a count line. The run includes
+`hash_columns`, which checks the index columns of the ACL and host hashes of
+every build. A test listed in
 `dv/tests/known_issues.txt` may fail without failing the run. None is listed
 now.
 
@@ -75,10 +77,10 @@ them. Cells and slack come from the synthesis reports, before placement.
 | Throughput, both engines saturated | at least 31 per 32 clocks | worst 32-clock window 31; 7,964 results in 8,174 clocks (small), 8,172 (large) | `latency_throughput` (`make test`) |
 | Route command at 90% lookups | at most 400 clocks on a 100K-prefix table | not measured yet on the 100K-prefix table (known issues) | `perf_route_mix` (`make perf`, large build) |
 | Route command at 100% lookups | none | mean 382.3 clocks (small), 385.8 (large), 114 commands | `latency_throughput` (`make test`) |
-| ACL insert at 50% load, 90% lookups | at most 200 clocks | mean 35.2 clocks over 1,638 inserts from 45% to 50% load (large); 26.3 (small) and 27.4 (large) in the unit test | `perf_acl_load` (`make perf`), `unit_acl_upd` (`make test`) |
+| ACL insert at 50% load, 90% lookups | at most 200 clocks | mean 35.2 clocks over 1,638 inserts from 45% to 50% load (large, before the hashes changed); 24.6 (small) and 29.5 (large) in the unit test, 26.3 and 27.4 with the earlier CRC-16 hashes | `perf_acl_load` (`make perf`), `unit_acl_upd` (`make test`) |
 | ACL command after a commit | none | accepted 5 clocks after the commit completes, after batches of 16, 200 and 1,000 adds; it completes 422, 4,610 and 23,146 clocks later, behind the cleanup | `perf_acl_load` (`make perf`, large build) |
 | ACL capacity | 16K rules | 16,384 rules over 16 tuples, no table full, every rule matches | `cap_acl` (`make perf`, large build) |
-| Host route capacity | 64K IPv6 /128 | 65,536 host routes, no table full, every one matches | `cap_host` (`make perf`, large build) |
+| Host route capacity | 64K IPv6 /128 | 65,536 host routes, no table full, every one matches, measured with the earlier CRC-16 host hash and not rerun since | `cap_host` (`make perf`, large build) |
 | Route capacity | 256K IPv4 and 64K IPv6 | not measured yet (known issues) | `cap_routes` (`make perf`, large build) |
 | Rotated fill, small build | no table full | 16,384 /24s in rotation over 1,024 nodes, no table full | `rotated_fill` (`make perf`) |
 | Cells, small build | budget of about 190K in the architecture, per unit below | 176,844 cells and 143 SRAM macros | `make synth BUILD=small` |
@@ -165,11 +167,17 @@ known after reset, and 13 commands and 26 lookups match the model.
   granules, and checks only the first 200 of them. `route_flap` has not been
   run on the page-list allocator.
 - Both cuckoo searches (host routes and ACL) follow one random path without
-  backtracking, so table full can come while another path exists. A small
-  build tuple first reports table full at 448 of 512 slots (`acl_fill`),
-  above the rated 50%. Way 1 of the ACL hash maps several single-bit key
-  differences (destination port bits 1 to 7, among others) to the same index
-  change, which costs cuckoo capacity but no match.
+  backtracking, so table full can come while another path exists. In
+  `acl_fill`, tuple 0 of the small build held 447 rules in its 512 slots
+  when it had answered table full 9 times (456 adds), and in the large build
+  1,695 of 2,048 (1,704 adds), both above the rated 50%.
+- The hashes now give every key bit its own index column, but the small
+  build's brl_acl_probe grew from 51,340 to 53,447 cells in `make synth
+  BUILD=small UNIT=brl_acl_probe`, although its XOR matrices hold fewer ones.
+  Its timing after the change and the large build's cells have not been
+  measured. In the formal build, way 1 of the one-bit ACL hash sees 11 of
+  the 315 key bits and the two host ways hash alike, which `hash_columns`
+  allows there only (see `doc/design.rst`).
 - `make perf` has measured `perf_acl_load`, `cap_acl` and `cap_host` on the
   large build, and `rotated_fill` and `route_churn` on the small build.
   `perf_route_mix` (route commands on the 100K-prefix table), `cap_routes`
@@ -185,7 +193,11 @@ known after reset, and 13 commands and 26 lookups match the model.
 - The proofs of `make formal` for the free lists and the ACL moves are
   bounded (22 and 35 clocks from their starting points), and the route
   engine's half of the free-list argument (frees only after the commit is
-  performed) is checked in simulation, not proved.
+  performed) is checked in simulation, not proved. With the key placement
+  for the new formal hash, the bounded ACL move task passed in 746 s with
+  `FORMAL_TIMEOUT=3000` on a machine at a load of about 30, and hit the
+  900 s limit of `make formal` once at step 32 under the same load. Its
+  cover task reaches a move at step 27 (629 s).
 - Mutant rows 17 (a reset value read only after it is loaded) and 23 (a start
   strobe whose only reader is idle) are waived with their reasons in
   `dv/mutants/table.csv`.
