@@ -174,8 +174,10 @@ known after reset, and 13 commands and 26 lookups match the model.
 - The hashes now give every key bit its own index column, but the small
   build's brl_acl_probe grew from 51,340 to 53,447 cells in `make synth
   BUILD=small UNIT=brl_acl_probe`, although its XOR matrices hold fewer ones.
-  Its timing after the change and the large build's cells have not been
-  measured. In the formal build, way 1 of the one-bit ACL hash sees 11 of
+  Its worst register path has +662 ps of setup slack after the change
+  against +627 ps before, and no hash register is among the ten worst
+  endpoints. The large build's cells have not been measured. In the formal
+  build, way 1 of the one-bit ACL hash sees 11 of
   the 315 key bits and the two host ways hash alike, which `hash_columns`
   allows there only (see `doc/design.rst`).
 - `make perf` has measured `perf_acl_load`, `cap_acl` and `cap_host` on the
