@@ -171,15 +171,15 @@ known after reset, and 13 commands and 26 lookups match the model.
   `acl_fill`, tuple 0 of the small build held 447 rules in its 512 slots
   when it had answered table full 9 times (456 adds), and in the large build
   1,695 of 2,048 (1,704 adds), both above the rated 50%.
-- The hashes now give every key bit its own index column, but the small
-  build's brl_acl_probe grew from 51,340 to 53,447 cells in `make synth
-  BUILD=small UNIT=brl_acl_probe`, although its XOR matrices hold fewer ones.
-  Its worst register path has +662 ps of setup slack after the change
-  against +627 ps before, and no hash register is among the ten worst
+- The new hashes give every fold position its own index column, but the
+  small build's brl_acl_probe grew from 51,340 to 53,447 cells in `make
+  synth BUILD=small UNIT=brl_acl_probe`, although its XOR matrices hold
+  fewer ones. Its worst register path has +662 ps of setup slack after the
+  change against +627 ps before, and no hash register is among the ten worst
   endpoints. The large build's cells have not been measured. In the formal
-  build, way 1 of the one-bit ACL hash sees 11 of
-  the 315 key bits and the two host ways hash alike, which `hash_columns`
-  allows there only (see `doc/design.rst`).
+  build, way 1 of the one-bit ACL hash sees 11 of the 315 key bits and the
+  two host ways hash alike, which `hash_columns` allows there only (see
+  `doc/design.rst`).
 - `make perf` has measured `perf_acl_load`, `cap_acl` and `cap_host` on the
   large build, and `rotated_fill` and `route_churn` on the small build.
   `perf_route_mix` (route commands on the 100K-prefix table), `cap_routes`
