@@ -470,264 +470,275 @@ module tb_lpm_upd;
   int trie_commands;
   int host_commands;
 
-  task automatic route(input bit del, input int vrf, input logic fam, input int len,
-                       input logic [ADDR_W-1:0] addr, input logic [NH_W-1:0] nh,
-                       output status_e status);
-    route_cmd_t cmd;
-    string key;
-    status_e expected;
-    bit exists;
-    int frees_before;
-    longint accepted_at;
-    longint done_at;
-
-    cmd.del = del;
-    cmd.vrf = VRF_W'(vrf);
-    cmd.fam = fam;
-    cmd.len = LEN_W'(len);
-    cmd.pfx = prefix_bits(fam == FAM_V4 ? {addr[31:0], 96'h0} : addr, len);
-    cmd.nh = nh;
-    key = route_key(cmd.vrf, fam, len, cmd.pfx);
-    exists = model_routes.exists(key);
-    model_roots[int'({cmd.vrf, fam})] = 1;
-
-    // Reachable words before the command, so that its commit can be told apart
-    walk_memories();
-    commits = 0;
-    allocations = 0;
-    host_writes = 0;
-    frees_before = quarantined_frees;
-
-    @(negedge clk);
-    cmd_lpmupd_valid = 1'b1;
-    cmd_lpmupd_cmd   = cmd;
-    while (!lpmupd_cmd_ready) @(negedge clk);
-    accepted_at = cycle;
-    done_at = 0;
-    @(negedge clk);
-    cmd_lpmupd_valid = 1'b0;
-    // Completion, with random backpressure
-    forever begin
-      if (lpmupd_cmd_done_valid && done_at == 0) done_at = cycle;
-      cmd_lpmupd_done_ready = $urandom_range(9) < 7;
-      if (lpmupd_cmd_done_valid && cmd_lpmupd_done_ready) break;
-      @(negedge clk);
-    end
-    status = lpmupd_cmd_done_status;
-    @(negedge clk);
-    cmd_lpmupd_done_ready = 1'b0;
-    commands++;
-    status_count[status]++;
-    if (fam == FAM_V6 && len == ADDR_W) begin
-      host_clocks += done_at - accepted_at;
-      host_commands++;
-    end else begin
-      trie_clocks += done_at - accepted_at;
-      trie_commands++;
-    end
-    last_progress = cycle;
-    if (host_writes > most_host_writes) most_host_writes = host_writes;
-    if (verbose) $display("%0d: %s %s -> %s", cycle, del ? "delete" : "add", key, status.name());
-
-    if (del) expected = exists ? STATUS_OK : STATUS_NOT_FOUND;
-    else expected = exists ? STATUS_DUPLICATE : STATUS_OK;
-    if (status != expected && !(status == STATUS_TABLE_FULL && !del && !exists && allow_full)) begin
-      $display("ERROR: %s %s: status %s, expected %s", del ? "delete" : "add", key, status.name(),
-               expected.name());
-      errors++;
-    end
-    if (status == STATUS_OK) begin
-      if (del) model_routes.delete(key);
-      else model_routes[key] = nh;
-    end
-
-    // Trie changes commit with exactly one visible write, and nothing else
-    // writes a visible word
-    if (len != ADDR_W || fam == FAM_V4) begin
-      if (status == STATUS_OK && commits != 1) begin
-        $display("ERROR: %s %s: %0d visible writes instead of one commit", del ? "delete" : "add",
-                 key, commits);
-        errors++;
-      end
-      if (status != STATUS_OK && (commits != 0 || quarantined_frees != frees_before)) begin
-        $display("ERROR: %s %s: %s command changed the table", del ? "delete" : "add", key,
-                 status.name());
-        errors++;
-      end
-    end
-    if (model_routes.size() < 256 || commands % 64 == 0) check_table(key);
-  endtask
-
-  task automatic add(input int vrf, input logic fam, input int len, input logic [ADDR_W-1:0] addr,
-                     input logic [NH_W-1:0] nh);
-    status_e status;
-    route(1'b0, vrf, fam, len, addr, nh, status);
-  endtask
-
-  task automatic delete(input int vrf, input logic fam, input int len,
-                        input logic [ADDR_W-1:0] addr);
-    status_e status;
-    route(1'b1, vrf, fam, len, addr, '0, status);
-  endtask
-
-  task automatic add4(input int vrf, input int len, input logic [31:0] addr,
-                      input logic [NH_W-1:0] nh);
-    add(vrf, FAM_V4, len, {96'h0, addr}, nh);
-  endtask
-
-  task automatic delete4(input int vrf, input int len, input logic [31:0] addr);
-    delete(vrf, FAM_V4, len, {96'h0, addr});
-  endtask
-
-  // Tests
+  // Corner test lengths
   int len_list[7] = '{0, 1, 4, 5, 8, 24, 32};
 
-  task automatic test_corners();
-    logic [ADDR_W-1:0] v6;
-    v6 = 128'h2001_0db8_1234_5678_9abc_def0_1122_3344;
+  // Helpers and tests are static methods of a class, because Verilator inlines a module task
+  // at every call site and the program then takes many minutes to compile. A class method is
+  // compiled once.
+  /* verilator lint_off DECLFILENAME */
+  class test_program;
 
-    // Lengths at the level edges, with the middle one deleted
-    add4(12, 0, 32'h0, 20'h00001);
-    add4(12, 32, 32'h0A01_0203, 20'h00003);
-    add4(12, 16, 32'h0A01_0000, 20'h00002);
-    delete4(12, 16, 32'h0A01_0000);
-    for (int i = 0; i < 7; i++) add4(12, len_list[i], 32'h8A01_0203, 20'(100 + i));
-    add4(12, 32, 32'h0A01_0203, 20'h00004);
-    delete4(12, 16, 32'h0A01_0000);
-    add(12, FAM_V6, 0, '0, 20'h00010);
-    add(12, FAM_V6, 64, v6, 20'h00011);
-    add(12, FAM_V6, 128, v6, 20'h00012);
-    add(12, FAM_V6, 1, v6, 20'h00013);
-    add(12, FAM_V6, 5, v6, 20'h00014);
-    delete(12, FAM_V6, 64, v6);
-    delete(12, FAM_V6, 128, v6);
-    delete(12, FAM_V6, 128, v6);
+    static task automatic route(input bit del, input int vrf, input logic fam, input int len,
+                                input logic [ADDR_W-1:0] addr, input logic [NH_W-1:0] nh,
+                                output status_e status);
+      route_cmd_t cmd;
+      string key;
+      status_e expected;
+      bit exists;
+      int frees_before;
+      longint accepted_at;
+      longint done_at;
 
-    // Collapse: a deep prefix alone in its subtree, then deleted
-    add4(13, 4, 32'h1000_0000, 20'h00020);
-    add4(13, 32, 32'h1234_5678, 20'h00021);
-    delete4(13, 32, 32'h1234_5678);
-    add(13, FAM_V6, 64, v6, 20'h00022);
-    delete(13, FAM_V6, 64, v6);
+      cmd.del = del;
+      cmd.vrf = VRF_W'(vrf);
+      cmd.fam = fam;
+      cmd.len = LEN_W'(len);
+      cmd.pfx = prefix_bits(fam == FAM_V4 ? {addr[31:0], 96'h0} : addr, len);
+      cmd.nh = nh;
+      key = route_key(cmd.vrf, fam, len, cmd.pfx);
+      exists = model_routes.exists(key);
+      model_roots[int'({cmd.vrf, fam})] = 1;
 
-    // Everything out again
-    for (int i = 0; i < 7; i++) delete4(12, len_list[i], 32'h8A01_0203);
-    delete4(12, 32, 32'h0A01_0203);
-    delete4(12, 0, 32'h0);
-    delete(12, FAM_V6, 0, '0);
-    delete(12, FAM_V6, 1, v6);
-    delete(12, FAM_V6, 5, v6);
-    delete4(13, 4, 32'h1000_0000);
-  endtask
+      // Reachable words before the command, so that its commit can be told apart
+      walk_memories();
+      commits = 0;
+      allocations = 0;
+      host_writes = 0;
+      frees_before = quarantined_frees;
 
-  // Random adds and deletes over a few VRFs and a narrow address space, so
-  // that prefixes share nodes
-  task automatic test_random(input int count);
-    string keys[$];
-    for (int i = 0; i < count; i++) begin
+      @(negedge clk);
+      cmd_lpmupd_valid = 1'b1;
+      cmd_lpmupd_cmd   = cmd;
+      while (!lpmupd_cmd_ready) @(negedge clk);
+      accepted_at = cycle;
+      done_at = 0;
+      @(negedge clk);
+      cmd_lpmupd_valid = 1'b0;
+      // Completion, with random backpressure
+      forever begin
+        if (lpmupd_cmd_done_valid && done_at == 0) done_at = cycle;
+        cmd_lpmupd_done_ready = $urandom_range(9) < 7;
+        if (lpmupd_cmd_done_valid && cmd_lpmupd_done_ready) break;
+        @(negedge clk);
+      end
+      status = lpmupd_cmd_done_status;
+      @(negedge clk);
+      cmd_lpmupd_done_ready = 1'b0;
+      commands++;
+      status_count[status]++;
+      if (fam == FAM_V6 && len == ADDR_W) begin
+        host_clocks += done_at - accepted_at;
+        host_commands++;
+      end else begin
+        trie_clocks += done_at - accepted_at;
+        trie_commands++;
+      end
+      last_progress = cycle;
+      if (host_writes > most_host_writes) most_host_writes = host_writes;
+      if (verbose) $display("%0d: %s %s -> %s", cycle, del ? "delete" : "add", key, status.name());
+
+      if (del) expected = exists ? STATUS_OK : STATUS_NOT_FOUND;
+      else expected = exists ? STATUS_DUPLICATE : STATUS_OK;
+      if (status != expected && !(status == STATUS_TABLE_FULL && !del && !exists && allow_full)) begin
+        $display("ERROR: %s %s: status %s, expected %s", del ? "delete" : "add", key,
+                 status.name(), expected.name());
+        errors++;
+      end
+      if (status == STATUS_OK) begin
+        if (del) model_routes.delete(key);
+        else model_routes[key] = nh;
+      end
+
+      // Trie changes commit with exactly one visible write, and nothing else
+      // writes a visible word
+      if (len != ADDR_W || fam == FAM_V4) begin
+        if (status == STATUS_OK && commits != 1) begin
+          $display("ERROR: %s %s: %0d visible writes instead of one commit",
+                   del ? "delete" : "add", key, commits);
+          errors++;
+        end
+        if (status != STATUS_OK && (commits != 0 || quarantined_frees != frees_before)) begin
+          $display("ERROR: %s %s: %s command changed the table", del ? "delete" : "add", key,
+                   status.name());
+          errors++;
+        end
+      end
+      if (model_routes.size() < 256 || commands % 64 == 0) check_table(key);
+    endtask
+
+    static task automatic add(input int vrf, input logic fam, input int len,
+                              input logic [ADDR_W-1:0] addr, input logic [NH_W-1:0] nh);
+      status_e status;
+      route(1'b0, vrf, fam, len, addr, nh, status);
+    endtask
+
+    static task automatic delete(input int vrf, input logic fam, input int len,
+                                 input logic [ADDR_W-1:0] addr);
+      status_e status;
+      route(1'b1, vrf, fam, len, addr, '0, status);
+    endtask
+
+    static task automatic add4(input int vrf, input int len, input logic [31:0] addr,
+                               input logic [NH_W-1:0] nh);
+      add(vrf, FAM_V4, len, {96'h0, addr}, nh);
+    endtask
+
+    static task automatic delete4(input int vrf, input int len, input logic [31:0] addr);
+      delete(vrf, FAM_V4, len, {96'h0, addr});
+    endtask
+
+    // Tests
+    static task automatic test_corners();
+      logic [ADDR_W-1:0] v6;
+      v6 = 128'h2001_0db8_1234_5678_9abc_def0_1122_3344;
+
+      // Lengths at the level edges, with the middle one deleted
+      add4(12, 0, 32'h0, 20'h00001);
+      add4(12, 32, 32'h0A01_0203, 20'h00003);
+      add4(12, 16, 32'h0A01_0000, 20'h00002);
+      delete4(12, 16, 32'h0A01_0000);
+      for (int i = 0; i < 7; i++) add4(12, len_list[i], 32'h8A01_0203, 20'(100 + i));
+      add4(12, 32, 32'h0A01_0203, 20'h00004);
+      delete4(12, 16, 32'h0A01_0000);
+      add(12, FAM_V6, 0, '0, 20'h00010);
+      add(12, FAM_V6, 64, v6, 20'h00011);
+      add(12, FAM_V6, 128, v6, 20'h00012);
+      add(12, FAM_V6, 1, v6, 20'h00013);
+      add(12, FAM_V6, 5, v6, 20'h00014);
+      delete(12, FAM_V6, 64, v6);
+      delete(12, FAM_V6, 128, v6);
+      delete(12, FAM_V6, 128, v6);
+
+      // Collapse: a deep prefix alone in its subtree, then deleted
+      add4(13, 4, 32'h1000_0000, 20'h00020);
+      add4(13, 32, 32'h1234_5678, 20'h00021);
+      delete4(13, 32, 32'h1234_5678);
+      add(13, FAM_V6, 64, v6, 20'h00022);
+      delete(13, FAM_V6, 64, v6);
+
+      // Everything out again
+      for (int i = 0; i < 7; i++) delete4(12, len_list[i], 32'h8A01_0203);
+      delete4(12, 32, 32'h0A01_0203);
+      delete4(12, 0, 32'h0);
+      delete(12, FAM_V6, 0, '0);
+      delete(12, FAM_V6, 1, v6);
+      delete(12, FAM_V6, 5, v6);
+      delete4(13, 4, 32'h1000_0000);
+    endtask
+
+    // Random adds and deletes over a few VRFs and a narrow address space, so
+    // that prefixes share nodes
+    static task automatic test_random(input int count);
+      string keys[$];
+      for (int i = 0; i < count; i++) begin
+        int vrf;
+        logic fam;
+        int len;
+        logic [ADDR_W-1:0] addr;
+        vrf = $urandom_range(3);
+        fam = 1'($urandom_range(1));
+        addr = {$urandom, $urandom, $urandom, $urandom};
+        addr[ADDR_W-1-:8] = 8'($urandom_range(3));
+        if (fam == FAM_V4) begin
+          int v4_lengths[8] = '{0, 1, 4, 5, 8, 16, 24, 32};
+          len  = v4_lengths[$urandom_range(7)];
+          addr = {96'h0, addr[ADDR_W-1-:32]};
+        end else begin
+          int v6_lengths[8] = '{0, 3, 16, 32, 48, 60, 64, 128};
+          len = v6_lengths[$urandom_range(7)];
+        end
+        if ($urandom_range(2) == 0 && model_routes.size() != 0) begin
+          // Delete something that exists
+          string victim;
+          int index;
+          int vrf_value;
+          int fam_value;
+          int len_value;
+          logic [ADDR_W-1:0] pfx_value;
+          keys.delete();
+          foreach (model_routes[key]) keys.push_back(key);
+          index  = $urandom_range(keys.size() - 1);
+          victim = keys[index];
+          void'($sscanf(victim, "%h/%d/%d/%h", vrf_value, fam_value, len_value, pfx_value));
+          delete(vrf_value, fam_value[0], len_value,
+                 fam_value[0] == FAM_V4 ? {96'h0, pfx_value[ADDR_W-1-:32]} : pfx_value);
+        end else if ($urandom_range(9) == 0) begin
+          delete(vrf, fam, len, addr);
+        end else begin
+          add(vrf, fam, len, addr, 20'($urandom));
+        end
+      end
+    endtask
+
+    // Level-1 child arrays grow to 16 words in many VRFs until the bank runs
+    // out, then every prefix is deleted, the first two back to back with the
+    // same reserve size
+    static task automatic test_fill_then_delete();
+      int added[$];
+      status_e status;
+      int vrfs;
+      vrfs = LEVEL_DEPTH[1] <= 1024 ? LEVEL_DEPTH[1] / 16 + 8 : 40;
+      allow_full = 1;
+      for (int vrf = 32; vrf < 32 + vrfs; vrf++) begin
+        for (int nibble = 0; nibble < 16; nibble++) begin
+          route(1'b0, vrf, FAM_V4, 8, {96'h0, 4'(nibble), 4'h5, 24'h0}, 20'(vrf * 16 + nibble),
+                status);
+          if (status == STATUS_OK) added.push_back(vrf * 16 + nibble);
+        end
+      end
+      allow_full = 0;
+      if (LEVEL_DEPTH[1] > 1024) begin
+        $display(
+            "level 1 is too deep to fill here, so out-of-memory is covered by the small build");
+      end else if (status_count[STATUS_TABLE_FULL] == 0) begin
+        $display("ERROR: filling level 1 never ran out of memory");
+        errors++;
+      end
+      added.shuffle();
+      foreach (added[i]) begin
+        route(1'b1, added[i] / 16, FAM_V4, 8, {96'h0, 4'(added[i] % 16), 4'h5, 24'h0}, '0, status);
+      end
+    endtask
+
+    // Host routes whose buckets collide in a few buckets of each way, so that
+    // adds need cuckoo moves and the last ones find the table full
+    static task automatic test_host_chains(input int count, input int buckets,
+                                           input int least_writes, input bit expect_full);
+      logic [ADDR_W-1:0] addrs[$];
+      status_e status;
       int vrf;
-      logic fam;
-      int len;
-      logic [ADDR_W-1:0] addr;
-      vrf = $urandom_range(3);
-      fam = 1'($urandom_range(1));
-      addr = {$urandom, $urandom, $urandom, $urandom};
-      addr[ADDR_W-1-:8] = 8'($urandom_range(3));
-      if (fam == FAM_V4) begin
-        int v4_lengths[8] = '{0, 1, 4, 5, 8, 16, 24, 32};
-        len  = v4_lengths[$urandom_range(7)];
-        addr = {96'h0, addr[ADDR_W-1-:32]};
-      end else begin
-        int v6_lengths[8] = '{0, 3, 16, 32, 48, 60, 64, 128};
-        len = v6_lengths[$urandom_range(7)];
+      int full_before;
+      vrf = 7;
+      while (addrs.size() < count) begin
+        logic [ADDR_W-1:0] addr;
+        addr = {$urandom, $urandom, $urandom, $urandom};
+        if (int'(host_hash(
+                VRF_W'(vrf), addr, 1'b0
+            )) < buckets && int'(host_hash(
+                VRF_W'(vrf), addr, 1'b1
+            )) < buckets)
+          addrs.push_back(addr);
       end
-      if ($urandom_range(2) == 0 && model_routes.size() != 0) begin
-        // Delete something that exists
-        string victim;
-        int index;
-        int vrf_value;
-        int fam_value;
-        int len_value;
-        logic [ADDR_W-1:0] pfx_value;
-        keys.delete();
-        foreach (model_routes[key]) keys.push_back(key);
-        index  = $urandom_range(keys.size() - 1);
-        victim = keys[index];
-        void'($sscanf(victim, "%h/%d/%d/%h", vrf_value, fam_value, len_value, pfx_value));
-        delete(vrf_value, fam_value[0], len_value,
-               fam_value[0] == FAM_V4 ? {96'h0, pfx_value[ADDR_W-1-:32]} : pfx_value);
-      end else if ($urandom_range(9) == 0) begin
-        delete(vrf, fam, len, addr);
-      end else begin
-        add(vrf, fam, len, addr, 20'($urandom));
-      end
-    end
-  endtask
-
-  // Level-1 child arrays grow to 16 words in many VRFs until the bank runs
-  // out, then every prefix is deleted, the first two back to back with the
-  // same reserve size
-  task automatic test_fill_then_delete();
-    int added[$];
-    status_e status;
-    int vrfs;
-    vrfs = LEVEL_DEPTH[1] <= 1024 ? LEVEL_DEPTH[1] / 16 + 8 : 40;
-    allow_full = 1;
-    for (int vrf = 32; vrf < 32 + vrfs; vrf++) begin
-      for (int nibble = 0; nibble < 16; nibble++) begin
-        route(1'b0, vrf, FAM_V4, 8, {96'h0, 4'(nibble), 4'h5, 24'h0}, 20'(vrf * 16 + nibble),
-              status);
-        if (status == STATUS_OK) added.push_back(vrf * 16 + nibble);
-      end
-    end
-    allow_full = 0;
-    if (LEVEL_DEPTH[1] > 1024) begin
-      $display("level 1 is too deep to fill here, so out-of-memory is covered by the small build");
-    end else if (status_count[STATUS_TABLE_FULL] == 0) begin
-      $display("ERROR: filling level 1 never ran out of memory");
-      errors++;
-    end
-    added.shuffle();
-    foreach (added[i]) begin
-      route(1'b1, added[i] / 16, FAM_V4, 8, {96'h0, 4'(added[i] % 16), 4'h5, 24'h0}, '0, status);
-    end
-  endtask
-
-  // Host routes whose buckets collide in a few buckets of each way, so that
-  // adds need cuckoo moves and the last ones find the table full
-  task automatic test_host_chains(input int count, input int buckets, input int least_writes,
-                                  input bit expect_full);
-    logic [ADDR_W-1:0] addrs[$];
-    status_e status;
-    int vrf;
-    int full_before;
-    vrf = 7;
-    while (addrs.size() < count) begin
-      logic [ADDR_W-1:0] addr;
-      addr = {$urandom, $urandom, $urandom, $urandom};
-      if (int'(host_hash(
-              VRF_W'(vrf), addr, 1'b0
-          )) < buckets && int'(host_hash(
-              VRF_W'(vrf), addr, 1'b1
-          )) < buckets)
-        addrs.push_back(addr);
-    end
-    allow_full = 1;
-    full_before = status_count[STATUS_TABLE_FULL];
-    most_host_writes = 0;
-    foreach (addrs[i]) route(1'b0, vrf, FAM_V6, ADDR_W, addrs[i], 20'(i), status);
-    allow_full = 0;
-    $display(
-        "host chains in %0d buckets: longest add wrote %0d buckets, %0d adds found the table full",
-        buckets, most_host_writes, status_count[STATUS_TABLE_FULL] - full_before);
-    if (most_host_writes < least_writes ||
+      allow_full = 1;
+      full_before = status_count[STATUS_TABLE_FULL];
+      most_host_writes = 0;
+      foreach (addrs[i]) route(1'b0, vrf, FAM_V6, ADDR_W, addrs[i], 20'(i), status);
+      allow_full = 0;
+      $display(
+          "host chains in %0d buckets: longest add wrote %0d buckets, %0d adds found the table full",
+          buckets, most_host_writes, status_count[STATUS_TABLE_FULL] - full_before);
+      if (most_host_writes < least_writes ||
         (expect_full && status_count[STATUS_TABLE_FULL] == full_before)) begin
-      $display("ERROR: host adds wrote at most %0d buckets or never found the table full",
-               most_host_writes);
-      errors++;
-    end
-    foreach (addrs[i]) route(1'b1, vrf, FAM_V6, ADDR_W, addrs[i], '0, status);
-  endtask
+        $display("ERROR: host adds wrote at most %0d buckets or never found the table full",
+                 most_host_writes);
+        errors++;
+      end
+      foreach (addrs[i]) route(1'b1, vrf, FAM_V6, ADDR_W, addrs[i], '0, status);
+    endtask
+
+  endclass
+  /* verilator lint_on DECLFILENAME */
 
   int seed;
   bit verbose;
@@ -762,15 +773,15 @@ module tb_lpm_upd;
       end
     end
 
-    test_corners();
-    test_random(400);
-    test_fill_then_delete();
+    test_program::test_corners();
+    test_program::test_random(400);
+    test_program::test_fill_then_delete();
     if (HOST_BUCKETS <= 1024) begin
-      test_host_chains(40, 4, 2, 1'b1);
-      test_host_chains(140, 16, 4, 1'b1);
+      test_program::test_host_chains(40, 4, 2, 1'b1);
+      test_program::test_host_chains(140, 16, 4, 1'b1);
     end else begin
       // Collisions are too rare in the large ways to crowd them here
-      test_host_chains(40, 64, 1, 1'b0);
+      test_program::test_host_chains(40, 64, 1, 1'b0);
     end
 
     $display("commands %0d: ok %0d, table full %0d, not found %0d, duplicate %0d", commands,
