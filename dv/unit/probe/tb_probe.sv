@@ -163,682 +163,695 @@ module tb_probe;
   logic        held_version;
   int          hold_left;
 
-  // Reference masking
-  function automatic logic [ADDR_W-1:0] tb_prefix128(input int length);
-    logic [ADDR_W-1:0] mask;
-    for (int i = 0; i < ADDR_W; i++) mask[ADDR_W-1-i] = i < length;
-    return mask;
-  endfunction
+  // Helpers and tests are static methods of a class, because Verilator inlines a module task
+  // at every call site and the program then takes many minutes to compile. A class method is
+  // compiled once.
+  /* verilator lint_off DECLFILENAME */
+  class test_program;
 
-  function automatic logic [15:0] tb_prefix16(input int length);
-    logic [15:0] mask;
-    for (int i = 0; i < 16; i++) mask[15-i] = i < length;
-    return mask;
-  endfunction
+    // Reference masking
+    static function automatic logic [ADDR_W-1:0] tb_prefix128(input int length);
+      logic [ADDR_W-1:0] mask;
+      for (int i = 0; i < ADDR_W; i++) mask[ADDR_W-1-i] = i < length;
+      return mask;
+    endfunction
 
-  function automatic acl_key_t care_bits(input acl_mask_t mask);
-    acl_key_t care;
-    care.vrf   = mask.vrf_exact ? '1 : '0;
-    care.fam   = 1'b1;
-    care.src   = tb_prefix128(int'(mask.src_len));
-    care.dst   = tb_prefix128(int'(mask.dst_len));
-    care.sport = tb_prefix16(int'(mask.sport_len));
-    care.dport = tb_prefix16(int'(mask.dport_len));
-    care.proto = mask.proto_exact ? '1 : '0;
-    care.dscp  = mask.dscp_exact ? '1 : '0;
-    return care;
-  endfunction
+    static function automatic logic [15:0] tb_prefix16(input int length);
+      logic [15:0] mask;
+      for (int i = 0; i < 16; i++) mask[15-i] = i < length;
+      return mask;
+    endfunction
 
-  // Random keys, normalized as brl_key delivers them
-  function automatic logic [ADDR_W-1:0] random_addr(input logic fam);
-    logic [ADDR_W-1:0] addr;
-    addr = {$urandom, $urandom, $urandom, $urandom};
-    if (fam == FAM_V4) addr[95:0] = '0;
-    return addr;
-  endfunction
+    static function automatic acl_key_t care_bits(input acl_mask_t mask);
+      acl_key_t care;
+      care.vrf   = mask.vrf_exact ? '1 : '0;
+      care.fam   = 1'b1;
+      care.src   = tb_prefix128(int'(mask.src_len));
+      care.dst   = tb_prefix128(int'(mask.dst_len));
+      care.sport = tb_prefix16(int'(mask.sport_len));
+      care.dport = tb_prefix16(int'(mask.dport_len));
+      care.proto = mask.proto_exact ? '1 : '0;
+      care.dscp  = mask.dscp_exact ? '1 : '0;
+      return care;
+    endfunction
 
-  function automatic acl_key_t random_key(input logic fam);
-    acl_key_t key;
-    key.vrf = ($urandom_range(0, 3) == 0) ? VRF_W'($urandom) : VRF_W'($urandom_range(0, 2));
-    key.fam = fam;
-    key.src = random_addr(fam);
-    key.dst = random_addr(fam);
-    key.sport = 16'($urandom);
-    key.dport = 16'($urandom);
-    key.proto = ($urandom_range(0, 2) == 0) ?
-        8'($urandom) : ($urandom_range(0, 1) == 1 ? 8'd6 : 8'd17);
-    key.dscp = 6'($urandom);
-    return key;
-  endfunction
+    // Random keys, normalized as brl_key delivers them
+    static function automatic logic [ADDR_W-1:0] random_addr(input logic fam);
+      logic [ADDR_W-1:0] addr;
+      addr = {$urandom, $urandom, $urandom, $urandom};
+      if (fam == FAM_V4) addr[95:0] = '0;
+      return addr;
+    endfunction
 
-  function automatic acl_mask_t random_mask(input int tuple, input int phase);
-    acl_mask_t mask;
-    int        pick;
-    mask.vrf_exact = (phase == 0 && tuple < 2) ? 1'(tuple) : 1'($urandom);
-    pick = $urandom_range(0, 5);
-    mask.src_len = pick == 0 ? 8'd0 :
-        pick == 1 ? 8'd128 : pick < 4 ? 8'($urandom_range(1, 32)) : 8'($urandom_range(0, 128));
-    pick = $urandom_range(0, 5);
-    mask.dst_len = pick == 0 ? 8'd0 :
-        pick == 1 ? 8'd64 : pick < 4 ? 8'($urandom_range(1, 32)) : 8'($urandom_range(0, 128));
-    pick = $urandom_range(0, 3);
-    mask.sport_len = pick == 0 ? 5'd0 : pick == 1 ? 5'd16 : 5'($urandom_range(1, 15));
-    pick = $urandom_range(0, 3);
-    mask.dport_len = pick == 0 ? 5'd0 : pick == 1 ? 5'd16 : 5'($urandom_range(1, 15));
-    mask.proto_exact = 1'($urandom);
-    mask.dscp_exact = $urandom_range(0, 3) == 0;
-    return mask;
-  endfunction
+    static function automatic acl_key_t random_key(input logic fam);
+      acl_key_t key;
+      key.vrf = ($urandom_range(0, 3) == 0) ? VRF_W'($urandom) : VRF_W'($urandom_range(0, 2));
+      key.fam = fam;
+      key.src = random_addr(fam);
+      key.dst = random_addr(fam);
+      key.sport = 16'($urandom);
+      key.dport = 16'($urandom);
+      key.proto = ($urandom_range(0, 2) == 0) ?
+          8'($urandom) : ($urandom_range(0, 1) == 1 ? 8'd6 : 8'd17);
+      key.dscp = 6'($urandom);
+      return key;
+    endfunction
 
-  function automatic acl_entry_t entry_of(input int index);
-    acl_entry_t entry;
-    entry.live   = rules[index].live;
-    entry.key    = rules[index].key;
-    entry.prio   = rules[index].prio;
-    entry.rule   = rules[index].rule;
-    entry.action = rules[index].action;
-    return entry;
-  endfunction
+    static function automatic acl_mask_t random_mask(input int tuple, input int phase);
+      acl_mask_t mask;
+      int        pick;
+      mask.vrf_exact = (phase == 0 && tuple < 2) ? 1'(tuple) : 1'($urandom);
+      pick = $urandom_range(0, 5);
+      mask.src_len = pick == 0 ? 8'd0 :
+          pick == 1 ? 8'd128 : pick < 4 ? 8'($urandom_range(1, 32)) : 8'($urandom_range(0, 128));
+      pick = $urandom_range(0, 5);
+      mask.dst_len = pick == 0 ? 8'd0 :
+          pick == 1 ? 8'd64 : pick < 4 ? 8'($urandom_range(1, 32)) : 8'($urandom_range(0, 128));
+      pick = $urandom_range(0, 3);
+      mask.sport_len = pick == 0 ? 5'd0 : pick == 1 ? 5'd16 : 5'($urandom_range(1, 15));
+      pick = $urandom_range(0, 3);
+      mask.dport_len = pick == 0 ? 5'd0 : pick == 1 ? 5'd16 : 5'($urandom_range(1, 15));
+      mask.proto_exact = 1'($urandom);
+      mask.dscp_exact = $urandom_range(0, 3) == 0;
+      return mask;
+    endfunction
 
-  function automatic bit port_prefix(input logic [4:0] sport_len, input logic [4:0] dport_len);
-    return (sport_len > 0 && sport_len < 16) || (dport_len > 0 && dport_len < 16);
-  endfunction
+    static function automatic acl_entry_t entry_of(input int index);
+      acl_entry_t entry;
+      entry.live   = rules[index].live;
+      entry.key    = rules[index].key;
+      entry.prio   = rules[index].prio;
+      entry.rule   = rules[index].rule;
+      entry.action = rules[index].action;
+      return entry;
+    endfunction
 
-  // Brute-force classifier over the rule list
-  function automatic expect_t classify(input acl_key_t key, input logic version);
-    expect_t result;
-    int      best;
-    bit      tie;
-    best = -1;
-    tie  = 0;
-    foreach (rules[index]) begin
-      int tuple;
-      bit visible;
-      tuple   = rules[index].tuple;
-      visible = rules[index].bank_copies + rules[index].stash_copies > 0;
-      if (rules[index].key == (key & tuple_care[tuple])) begin
-        if (rules[index].live[!version] && !rules[index].live[version]) filtered_lookups++;
-        if (rules[index].live[version] && !visible) begin
-          if (!rules[index].breaks_rule) begin
-            $display("ERROR: rule %0d lost every copy in a move that keeps the clearing rule",
-                     index);
-            errors++;
+    static function automatic bit port_prefix(input logic [4:0] sport_len,
+                                              input logic [4:0] dport_len);
+      return (sport_len > 0 && sport_len < 16) || (dport_len > 0 && dport_len < 16);
+    endfunction
+
+    // Brute-force classifier over the rule list
+    static function automatic expect_t classify(input acl_key_t key, input logic version);
+      expect_t result;
+      int      best;
+      bit      tie;
+      best = -1;
+      tie  = 0;
+      foreach (rules[index]) begin
+        int tuple;
+        bit visible;
+        tuple   = rules[index].tuple;
+        visible = rules[index].bank_copies + rules[index].stash_copies > 0;
+        if (rules[index].key == (key & tuple_care[tuple])) begin
+          if (rules[index].live[!version] && !rules[index].live[version]) filtered_lookups++;
+          if (rules[index].live[version] && !visible) begin
+            if (!rules[index].breaks_rule) begin
+              $display("ERROR: rule %0d lost every copy in a move that keeps the clearing rule",
+                       index);
+              errors++;
+            end
+            gap_misses++;
           end
-          gap_misses++;
-        end
-        if (rules[index].live[version] && rules[index].breaks_rule
+          if (rules[index].live[version] && rules[index].breaks_rule
             && rules[index].bank_copies == 0 && rules[index].stash_cycle == cycle) begin
-          late_copy_hits++;
-        end
-      end
-      if (rules[index].live[version] && visible && rules[index].key == (key & tuple_care[tuple])) begin
-        if (best < 0 || rules[index].prio > rules[best].prio) begin
-          best = index;
-          tie  = 0;
-        end else if (rules[index].prio == rules[best].prio) begin
-          if (tuple == rules[best].tuple) begin
-            $display("ERROR: reference holds two live copies of one key in tuple %0d", tuple);
-            errors++;
+            late_copy_hits++;
           end
-          tie = 1;
-          if (tuple < rules[best].tuple) best = index;
+        end
+        if (rules[index].live[version] && visible && rules[index].key == (key & tuple_care[tuple])) begin
+          if (best < 0 || rules[index].prio > rules[best].prio) begin
+            best = index;
+            tie  = 0;
+          end else if (rules[index].prio == rules[best].prio) begin
+            if (tuple == rules[best].tuple) begin
+              $display("ERROR: reference holds two live copies of one key in tuple %0d", tuple);
+              errors++;
+            end
+            tie = 1;
+            if (tuple < rules[best].tuple) best = index;
+          end
         end
       end
-    end
-    result.hit    = best >= 0;
-    result.rule   = best >= 0 ? rules[best].rule : '0;
-    result.action = best >= 0 ? rules[best].action : '0;
-    if (best < 0) begin
-      misses++;
-    end else begin
-      hits++;
-      if (rules[best].stash_copies == 1 && rules[best].bank_copies == 0) stash_only_hits++;
-      if (rules[best].stash_copies + rules[best].bank_copies > 1) mid_move_hits++;
-      if (tie) tie_hits++;
-      if (aclupd_probe_mask[rules[best].tuple].vrf_exact) vrf_exact_hits++;
-      else vrf_any_hits++;
-      if (port_prefix(
-              aclupd_probe_mask[rules[best].tuple].sport_len,
-              aclupd_probe_mask[rules[best].tuple].dport_len
-          )) begin
-        port_prefix_hits++;
+      result.hit    = best >= 0;
+      result.rule   = best >= 0 ? rules[best].rule : '0;
+      result.action = best >= 0 ? rules[best].action : '0;
+      if (best < 0) begin
+        misses++;
+      end else begin
+        hits++;
+        if (rules[best].stash_copies == 1 && rules[best].bank_copies == 0) stash_only_hits++;
+        if (rules[best].stash_copies + rules[best].bank_copies > 1) mid_move_hits++;
+        if (tie) tie_hits++;
+        if (aclupd_probe_mask[rules[best].tuple].vrf_exact) vrf_exact_hits++;
+        else vrf_any_hits++;
+        if (port_prefix(
+                aclupd_probe_mask[rules[best].tuple].sport_len,
+                aclupd_probe_mask[rules[best].tuple].dport_len
+            )) begin
+          port_prefix_hits++;
+        end
+        if (key.fam == FAM_V4) v4_hits++;
+        else v6_hits++;
+        version_hits[version]++;
+        if (rules[best].frozen) twin_hits++;
       end
-      if (key.fam == FAM_V4) v4_hits++;
-      else v6_hits++;
-      version_hits[version]++;
-      if (rules[best].frozen) twin_hits++;
-    end
-    return result;
-  endfunction
+      return result;
+    endfunction
 
-  // Table building
-  function automatic bit key_taken(input int tuple, input acl_key_t key);
-    foreach (rules[index]) begin
-      if (rules[index].tuple == tuple && rules[index].key == key) return 1;
-    end
-    return 0;
-  endfunction
+    // Table building
+    static function automatic bit key_taken(input int tuple, input acl_key_t key);
+      foreach (rules[index]) begin
+        if (rules[index].tuple == tuple && rules[index].key == key) return 1;
+      end
+      return 0;
+    endfunction
 
-  // Picks a free home among the rule's two buckets and the stash
-  function automatic bit place(input int index, input int stash_percent);
-    loc_e options_kind [$];
-    int   options_index[$];
-    int   options_entry[$];
-    int   pick;
-    for (int way = 0; way < ACL_WAYS; way++) begin
-      int bucket;
-      bucket = int'(acl_hash(rules[index].key, 1'(way)));
-      for (int entry = 0; entry < ACL_ENTRIES; entry++) begin
-        if (bank_owner[rules[index].tuple][way][bucket][entry] < 0) begin
-          options_kind.push_back(way == 0 ? LOC_WAY0 : LOC_WAY1);
-          options_index.push_back(bucket);
-          options_entry.push_back(entry);
+    // Picks a free home among the rule's two buckets and the stash
+    static function automatic bit place(input int index, input int stash_percent);
+      loc_e options_kind [$];
+      int   options_index[$];
+      int   options_entry[$];
+      int   pick;
+      for (int way = 0; way < ACL_WAYS; way++) begin
+        int bucket;
+        bucket = int'(acl_hash(rules[index].key, 1'(way)));
+        for (int entry = 0; entry < ACL_ENTRIES; entry++) begin
+          if (bank_owner[rules[index].tuple][way][bucket][entry] < 0) begin
+            options_kind.push_back(way == 0 ? LOC_WAY0 : LOC_WAY1);
+            options_index.push_back(bucket);
+            options_entry.push_back(entry);
+          end
         end
       end
-    end
-    if (options_kind.size() == 0 || $urandom_range(0, 99) < stash_percent) begin
-      for (int entry = 0; entry < STASH_ENTRIES; entry++) begin
-        if (stash_owner[rules[index].tuple][entry] < 0) begin
-          options_kind.push_back(LOC_STASH);
-          options_index.push_back(entry);
-          options_entry.push_back(0);
+      if (options_kind.size() == 0 || $urandom_range(0, 99) < stash_percent) begin
+        for (int entry = 0; entry < STASH_ENTRIES; entry++) begin
+          if (stash_owner[rules[index].tuple][entry] < 0) begin
+            options_kind.push_back(LOC_STASH);
+            options_index.push_back(entry);
+            options_entry.push_back(0);
+          end
         end
       end
-    end
-    if (options_kind.size() == 0) return 0;
-    pick                    = $urandom_range(0, options_kind.size() - 1);
-    rules[index].home       = options_kind[pick];
-    rules[index].home_index = options_index[pick];
-    rules[index].home_entry = options_entry[pick];
-    return 1;
-  endfunction
+      if (options_kind.size() == 0) return 0;
+      pick                    = $urandom_range(0, options_kind.size() - 1);
+      rules[index].home       = options_kind[pick];
+      rules[index].home_index = options_index[pick];
+      rules[index].home_entry = options_entry[pick];
+      return 1;
+    endfunction
 
-  function automatic void claim(input int index);
-    if (rules[index].home == LOC_STASH) begin
-      stash_owner[rules[index].tuple][rules[index].home_index] = index;
-    end else begin
-      bank_owner[rules[index].tuple][int'(rules[index].home)][rules[index].home_index][rules[index].home_entry] =
+    static function automatic void claim(input int index);
+      if (rules[index].home == LOC_STASH) begin
+        stash_owner[rules[index].tuple][rules[index].home_index] = index;
+      end else begin
+        bank_owner[rules[index].tuple][int'(rules[index].home)][rules[index].home_index][rules[index].home_entry] =
           index;
-    end
-  endfunction
+      end
+    endfunction
 
-  function automatic void add_rule(input int tuple, input acl_key_t base, input bit twin_pair);
-    rule_t rule;
-    rule.tuple = tuple;
-    rule.key   = base & care_bits(aclupd_probe_mask[tuple]);
-    if (key_taken(tuple, rule.key)) return;
-    rule.live = twin_pair ? 2'b01 : 2'($urandom_range(0, 7) == 0 ? 0 : $urandom_range(1, 3));
-    rule.prio = $urandom_range(0, 1) == 1 ? PRIO_W'(TIE_PRIO + $urandom_range(0, 2)) :
-        PRIO_W'($urandom);
-    rule.rule = RULE_W'(rules.size() * 40503 + 1);
-    rule.action = ACTION_W'($urandom);
-    rule.frozen = twin_pair;
-    rule.breaks_rule = 0;
-    rule.stash_cycle = -1;
-    rule.bank_copies = 0;
-    rule.stash_copies = 0;
-    rules.push_back(rule);
-    if (!place(rules.size() - 1, 8)) begin
-      void'(rules.pop_back());
-      return;
-    end
-    claim(rules.size() - 1);
-    if (twin_pair) begin
-      rule.live   = 2'b10;
-      rule.prio   = PRIO_W'($urandom);
-      rule.rule   = RULE_W'(rules.size() * 40503 + 1);
+    static function automatic void add_rule(input int tuple, input acl_key_t base,
+                                            input bit twin_pair);
+      rule_t rule;
+      rule.tuple = tuple;
+      rule.key   = base & care_bits(aclupd_probe_mask[tuple]);
+      if (key_taken(tuple, rule.key)) return;
+      rule.live = twin_pair ? 2'b01 : 2'($urandom_range(0, 7) == 0 ? 0 : $urandom_range(1, 3));
+      rule.prio = $urandom_range(0, 1) == 1 ? PRIO_W'(TIE_PRIO + $urandom_range(0, 2)) :
+          PRIO_W'($urandom);
+      rule.rule = RULE_W'(rules.size() * 40503 + 1);
       rule.action = ACTION_W'($urandom);
+      rule.frozen = twin_pair;
+      rule.breaks_rule = 0;
+      rule.stash_cycle = -1;
+      rule.bank_copies = 0;
+      rule.stash_copies = 0;
       rules.push_back(rule);
       if (!place(rules.size() - 1, 8)) begin
         void'(rules.pop_back());
-        rules[rules.size()-1].frozen = 0;
         return;
       end
       claim(rules.size() - 1);
-    end
-  endfunction
-
-  function automatic void build_tables(input int phase);
-    rules.delete();
-    ops.delete();
-    for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
-      aclupd_probe_mask[tuple] = random_mask(tuple, phase);
-      tuple_care[tuple] = care_bits(aclupd_probe_mask[tuple]);
-      for (int way = 0; way < ACL_WAYS; way++) begin
-        for (int bucket = 0; bucket < ACL_BUCKETS; bucket++) begin
-          shadow[tuple][way][bucket] = '0;
-          for (int entry = 0; entry < ACL_ENTRIES; entry++)
-          bank_owner[tuple][way][bucket][entry] = -1;
+      if (twin_pair) begin
+        rule.live   = 2'b10;
+        rule.prio   = PRIO_W'($urandom);
+        rule.rule   = RULE_W'(rules.size() * 40503 + 1);
+        rule.action = ACTION_W'($urandom);
+        rules.push_back(rule);
+        if (!place(rules.size() - 1, 8)) begin
+          void'(rules.pop_back());
+          rules[rules.size()-1].frozen = 0;
+          return;
         end
+        claim(rules.size() - 1);
       end
-      for (int entry = 0; entry < STASH_ENTRIES; entry++) stash_owner[tuple][entry] = -1;
-    end
-    foreach (flows[flow]) flows[flow] = random_key(1'($urandom));
-    for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
-      for (int count = 0; count < RULES_PER_TUPLE; count++) begin
-        acl_key_t base;
-        base = $urandom_range(0, 9) < 6 ? flows[$urandom_range(0, FLOWS-1)] :
-            random_key(1'($urandom));
-        add_rule(tuple, base, $urandom_range(0, 19) == 0);
-      end
-    end
-    foreach (aclupd_probe_stash[tuple]) aclupd_probe_stash[tuple] = '0;
-    foreach (rules[index]) begin
-      int tuple;
-      tuple = rules[index].tuple;
-      if (rules[index].home == LOC_STASH) begin
-        aclupd_probe_stash[tuple][rules[index].home_index] = entry_of(index);
-        rules[index].stash_copies = 1;
-      end else begin
-        shadow[tuple][int'(rules[index].home)][rules[index].home_index][rules[index].home_entry] =
-            entry_of(index);
-        rules[index].bank_copies = 1;
-      end
-    end
-  endfunction
+    endfunction
 
-  // Update planning, done only with an empty queue so the owners match the banks
-  function automatic op_t bank_op(input int tuple, input int way, input int bucket, input int entry,
-                                  input acl_entry_t value, input int delta);
-    op_t op;
-    op              = '{kind: OP_BANK_WRITE, default: 0};
-    op.tuple        = tuple;
-    op.way          = way;
-    op.index        = bucket;
-    op.entry        = entry;
-    op.value        = value;
-    op.rule_index   = -1;
-    op.copies_delta = delta;
-    return op;
-  endfunction
-
-  function automatic op_t stash_op(input int tuple, input int entry, input acl_entry_t value,
-                                   input int delta);
-    op_t op;
-    op              = '{kind: OP_STASH, default: 0};
-    op.tuple        = tuple;
-    op.entry        = entry;
-    op.value        = value;
-    op.rule_index   = -1;
-    op.copies_delta = delta;
-    return op;
-  endfunction
-
-  function automatic op_t home_op(input int index, input acl_entry_t value, input int delta);
-    op_t op;
-    if (rules[index].home == LOC_STASH) begin
-      op = stash_op(rules[index].tuple, rules[index].home_index, value, delta);
-    end else begin
-      op = bank_op(
-          rules[index].tuple,
-          int'(rules[index].home),
-          rules[index].home_index,
-          rules[index].home_entry,
-          value,
-          delta
-      );
-    end
-    op.rule_index = index;
-    return op;
-  endfunction
-
-  function automatic op_t wait_op(input int cycles);
-    op_t op;
-    op             = '{kind: OP_WAIT, default: 0};
-    op.wait_cycles = cycles;
-    op.rule_index  = -1;
-    return op;
-  endfunction
-
-  function automatic void plan_move(input int index);
-    int         tuple;
-    loc_e       from_kind;
-    int         from_index;
-    int         from_entry;
-    op_t        copy;
-    op_t        clear;
-    move_e      kind;
-    acl_entry_t value;
-    tuple      = rules[index].tuple;
-    from_kind  = rules[index].home;
-    from_index = rules[index].home_index;
-    from_entry = rules[index].home_entry;
-    value      = entry_of(index);
-
-    // The old home stays owned until the clear, so the new one is another slot
-    if (!place(index, from_kind == LOC_STASH ? 0 : 50)) return;
-    claim(index);
-    if (from_kind == LOC_STASH) stash_owner[tuple][from_index] = -1;
-    else bank_owner[tuple][int'(from_kind)][from_index][from_entry] = -1;
-
-    copy = home_op(index, value, 1);
-    if (from_kind == LOC_STASH) clear = stash_op(tuple, from_index, '0, -1);
-    else clear = bank_op(tuple, int'(from_kind), from_index, from_entry, '0, -1);
-    clear.rule_index = index;
-
-    // A stash change made in the same step as a bank write lands one clock
-    // ahead of it. The same edge means the stash flop and the bank change at
-    // one clock edge, which is what the clearing rule allows at its limit.
-    kind = MOVE_LOOSE;
-    if ((from_kind == LOC_STASH) != (rules[index].home == LOC_STASH)) begin
-      kind = $urandom_range(0, 9) == 0 ? MOVE_LOOSE : move_e'($urandom_range(1, 3));
-    end
-    moves_by_kind[int'(kind)]++;
-    rules[index].breaks_rule = 0;
-    if (from_kind == LOC_STASH) begin
-      unique case (kind)
-        MOVE_STASH_EARLY: begin
-          rules[index].breaks_rule = 1;
-          copy.paired = 1;
-          ops.push_back(copy);
-          ops.push_back(clear);
-        end
-        MOVE_SAME_EDGE: begin
-          ops.push_back(copy);
-          ops.push_back(clear);
-        end
-        MOVE_STASH_LATE: begin
-          ops.push_back(copy);
-          ops.push_back(wait_op(0));
-          ops.push_back(clear);
-        end
-        default: ;
-      endcase
-    end else if (rules[index].home == LOC_STASH) begin
-      unique case (kind)
-        MOVE_STASH_EARLY: begin
-          clear.paired = 1;
-          ops.push_back(clear);
-          ops.push_back(copy);
-        end
-        MOVE_SAME_EDGE: begin
-          ops.push_back(clear);
-          ops.push_back(copy);
-        end
-        MOVE_STASH_LATE: begin
-          rules[index].breaks_rule = 1;
-          ops.push_back(clear);
-          ops.push_back(wait_op(0));
-          ops.push_back(copy);
-        end
-        default: ;
-      endcase
-    end
-    if (kind == MOVE_LOOSE) begin
-      loose_moves++;
-      ops.push_back(copy);
-      ops.push_back(wait_op(
-                    $urandom_range(0, 1) == 1 ? $urandom_range(0, 3) : $urandom_range(20, 80)));
-      ops.push_back(clear);
-    end
-  endfunction
-
-  function automatic void plan_update();
-    int index;
-    int pick;
-    if (rules.size() == 0) return;
-    index = $urandom_range(0, rules.size() - 1);
-    pick  = $urandom_range(0, 99);
-
-    // Half the moves and some live changes start from the stash when it holds anything
-    if (pick < 25 || (pick >= 50 && pick < 65)) begin
-      int stashed[$];
-      foreach (rules[other]) if (rules[other].home == LOC_STASH) stashed.push_back(other);
-      if (stashed.size() > 0) index = stashed[$urandom_range(0, stashed.size()-1)];
-    end
-    focus_rule = index;
-    if (pick < 50) begin
-      plan_move(index);
-    end else if (pick < 85) begin
-      if (!rules[index].frozen) begin
-        logic       [1:0] live;
-        op_t              op;
-        acl_entry_t       value;
-        live = rules[index].live ^ 2'($urandom_range(1, 3));
-        value = entry_of(index);
-        value.live = live;
-        op = home_op(index, value, 0);
-        op.sets_live = 1;
-        op.live = live;
-        ops.push_back(op);
-        toggles++;
-        if (op.kind == OP_STASH) stash_toggles++;
-      end
-    end else begin
-      op_t op;
-      op            = '{kind: OP_BANK_READ, default: 0};
-      op.tuple      = $urandom_range(0, NUM_TUPLES - 1);
-      op.way        = $urandom_range(0, ACL_WAYS - 1);
-      op.index      = $urandom_range(0, ACL_BUCKETS - 1);
-      op.rule_index = -1;
-      ops.push_back(op);
-    end
-  endfunction
-
-  function automatic void apply_effect(input op_t op);
-    if (op.rule_index < 0) return;
-    if (op.sets_live) rules[op.rule_index].live = op.live;
-    if (op.kind == OP_STASH && op.copies_delta > 0) rules[op.rule_index].stash_cycle = cycle;
-    if (op.kind == OP_STASH) rules[op.rule_index].stash_copies += op.copies_delta;
-    else rules[op.rule_index].bank_copies += op.copies_delta;
-  endfunction
-
-  // Lookup stimulus
-  function automatic acl_key_t lookup_key();
-    int       pick;
-    acl_key_t key;
-    pick = $urandom_range(0, 9);
-    if (pick < 5 && rules.size() > 0) begin
-      int       index;
-      acl_key_t care;
-      // Most of these aim at the rule being moved or changed
-      index = $urandom_range(0, rules.size() - 1);
-      if (pick < 4 && ops.size() > 0 && focus_rule >= 0) index = focus_rule;
-      care = care_bits(aclupd_probe_mask[rules[index].tuple]);
-      key  = rules[index].key | (random_key(rules[index].key.fam) & ~care);
-    end else if (pick < 8) begin
-      key = flows[$urandom_range(0, FLOWS-1)];
-      if ($urandom_range(0, 1) == 1) key.sport = 16'($urandom);
-      if ($urandom_range(0, 1) == 1) key.dport = 16'($urandom);
-      if ($urandom_range(0, 3) == 0) key.dscp = 6'($urandom);
-    end else begin
-      key = random_key(1'($urandom));
-    end
-    return key;
-  endfunction
-
-  function automatic intake_t make_intake(input bit probe, input acl_key_t key,
-                                          input logic version);
-    intake_t intake;
-    int      kind;
-    intake           = '0;
-    intake.req.vrf   = key.vrf;
-    intake.req.fam   = key.fam;
-    intake.req.src   = key.src;
-    intake.req.dst   = key.dst;
-    intake.req.sport = key.sport;
-    intake.req.dport = key.dport;
-    intake.req.proto = key.proto;
-    intake.req.dscp  = key.dscp;
-    intake.req.tag   = TAG_W'($urandom);
-    intake.version   = version;
-    intake.walk_len  = LEN_W'($urandom);
-    kind             = $urandom_range(0, 2);
-    intake.lookup    = probe || kind == 2;
-    intake.walk      = !probe && kind == 1;
-    intake.vrf_err   = !probe && kind == 2;
-    return intake;
-  endfunction
-
-  // The key fields keep their last value while reset is low, as a real intake
-  // bus may, so that stale data behind the reset can be seen to stay unused
-  function automatic intake_t idle_intake(input acl_key_t key, input logic version);
-    intake_t intake;
-    intake         = make_intake(1'b0, key, version);
-    intake.lookup  = 1'b0;
-    intake.walk    = 1'b0;
-    intake.vrf_err = 1'b0;
-    return intake;
-  endfunction
-
-  // One clock of the testbench, run at the falling edge. A bank write driven in
-  // this clock is seen by lookups whose bank read comes later. A stash change
-  // made now acts like a stash flop loaded at the last rising edge, and it is
-  // seen by the lookup whose bank data returns in this clock, the one that
-  // entered intake two steps ago.
-  task automatic step(input int probe_percent, input int plan_percent);
-    expect_t  want;
-    bit       probe;
-    acl_key_t key;
-    logic     version;
-
-    // Result of the lookup that entered intake STG_MERGE clocks ago
-    want = expected[int'(cycle%RING)];
-    checks++;
-    if (probe_pipe_result.acl_hit !== want.hit
-        || probe_pipe_result.rule !== (want.hit ? want.rule : '0)
-        || probe_pipe_result.action !== (want.hit ? want.action : cmd_default_action)) begin
-      errors++;
-      if (errors <= MAX_REPORTS) begin
-        $display("ERROR cycle %0d: got hit %0b rule %h action %h, want hit %0b rule %h action %h",
-                 cycle, probe_pipe_result.acl_hit, probe_pipe_result.rule,
-                 probe_pipe_result.action, want.hit, want.rule, want.action);
-      end
-    end
-    expected[int'(cycle%RING)] = '{hit: 0, rule: '0, action: '0};
-
-    // Update read data and write effects from the last clock
-    if (read_pending) begin
-      reads_checked++;
-      if (probe_aclupd_rdata[read_tuple][read_way] !== read_expected) begin
-        errors++;
-        if (errors <= MAX_REPORTS) $display("ERROR cycle %0d: update read data mismatch", cycle);
-      end
-      read_pending = 0;
-    end
-    if (effect_pending) begin
-      apply_effect(effect_op);
-      effect_pending = 0;
-    end
-
-    // Reset in progress
-    arb_probe_acl_valid = '0;
-    foreach (arb_probe_acl[tuple]) arb_probe_acl[tuple] = '0;
-    if (reset_left > 0) begin
-      if (probe_arb_acl_use !== 1'b0) begin
-        errors++;
-        $display("ERROR cycle %0d: bank use during reset", cycle);
-      end
-      reset_left--;
-      if (reset_left == 0) rst_n = 1'b1;
-    end
-
-    // Update engine stand-in
-    if (rst_n && ops.size() == 0 && $urandom_range(0, 99) < plan_percent) plan_update();
-    if (rst_n && ops.size() > 0) begin
-      op_t op;
-      op = ops[0];
-      case (op.kind)
-        OP_STASH: begin
-          aclupd_probe_stash[op.tuple][op.entry] = op.value;
-          apply_effect(op);
-          void'(ops.pop_front());
-        end
-        OP_WAIT: begin
-          if (ops[0].wait_cycles == 0) void'(ops.pop_front());
-          else ops[0].wait_cycles--;
-        end
-        default: begin
-          if (!probe_arb_acl_use) begin
-            arb_probe_acl_valid[op.tuple][op.way] = 1'b1;
-            arb_probe_acl[op.tuple][op.way].addr  = ACL_AW'(op.index);
-            if (op.kind == OP_BANK_WRITE) begin
-              shadow[op.tuple][op.way][op.index][op.entry] = op.value;
-              arb_probe_acl[op.tuple][op.way].we           = 1'b1;
-              arb_probe_acl[op.tuple][op.way].wdata        = shadow[op.tuple][op.way][op.index];
-              effect_pending                               = 1;
-              effect_op                                    = op;
-            end else begin
-              read_pending  = 1;
-              read_expected = shadow[op.tuple][op.way][op.index];
-              read_tuple    = op.tuple;
-              read_way      = op.way;
-            end
-            void'(ops.pop_front());
-            if (op.paired && ops.size() > 0 && ops[0].kind == OP_STASH) begin
-              aclupd_probe_stash[ops[0].tuple][ops[0].entry] = ops[0].value;
-              apply_effect(ops[0]);
-              void'(ops.pop_front());
-            end
+    static function automatic void build_tables(input int phase);
+      rules.delete();
+      ops.delete();
+      for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
+        aclupd_probe_mask[tuple] = random_mask(tuple, phase);
+        tuple_care[tuple] = care_bits(aclupd_probe_mask[tuple]);
+        for (int way = 0; way < ACL_WAYS; way++) begin
+          for (int bucket = 0; bucket < ACL_BUCKETS; bucket++) begin
+            shadow[tuple][way][bucket] = '0;
+            for (int entry = 0; entry < ACL_ENTRIES; entry++)
+            bank_owner[tuple][way][bucket][entry] = -1;
           end
         end
-      endcase
-    end
-
-    // Reference answer for the lookup whose bank data returns in this clock
-    if (in_flight[1].probe) begin
-      expected[int'((in_flight[1].cycle+STG_MERGE)%RING)] =
-          classify(in_flight[1].key, in_flight[1].version);
-    end
-
-    // Next intake
-    probe   = rst_n && $urandom_range(0, 99) < probe_percent;
-    key     = lookup_key();
-    version = 1'($urandom);
-    if (hold_left > 0) begin
-      probe   = rst_n;
-      key     = held_key;
-      version = held_version;
-      hold_left--;
-    end
-    key_probe_intake = rst_n ? make_intake(probe, key, version) :
-        idle_intake(held_key, held_version);
-    in_flight[1] = in_flight[0];
-    in_flight[0] = '{probe: probe, key: key, version: version, cycle: cycle};
-    if ($urandom_range(0, 499) == 0) cmd_default_action = ACTION_W'($urandom);
-
-    @(negedge clk);
-    cycle++;
-  endtask
-
-  // The short delay lets the asynchronous reset settle before the next check
-  task automatic start_reset();
-    rst_n = 1'b0;
-    #1;
-    reset_left = RESET_CYCLES;
-    foreach (in_flight[slot]) in_flight[slot].probe = 0;
-    foreach (expected[slot]) expected[slot] = '{hit: 0, rule: '0, action: '0};
-  endtask
-
-  // Writes every bucket of every bank with the shadow, one bucket per clock
-  task automatic load_tables(input int phase);
-    for (int drain = 0; drain < STG_MERGE + 2; drain++) step(0, 0);
-    build_tables(phase);
-    for (int bucket = 0; bucket < ACL_BUCKETS; bucket++) begin
+        for (int entry = 0; entry < STASH_ENTRIES; entry++) stash_owner[tuple][entry] = -1;
+      end
+      foreach (flows[flow]) flows[flow] = random_key(1'($urandom));
       for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
-        for (int way = 0; way < ACL_WAYS; way++) begin
-          arb_probe_acl_valid[tuple][way] = 1'b1;
-          arb_probe_acl[tuple][way].we    = 1'b1;
-          arb_probe_acl[tuple][way].addr  = ACL_AW'(bucket);
-          arb_probe_acl[tuple][way].wdata = shadow[tuple][way][bucket];
+        for (int count = 0; count < RULES_PER_TUPLE; count++) begin
+          acl_key_t base;
+          base = $urandom_range(0, 9) < 6 ? flows[$urandom_range(0, FLOWS-1)] :
+              random_key(1'($urandom));
+          add_rule(tuple, base, $urandom_range(0, 19) == 0);
         end
       end
-      key_probe_intake = '0;
-      foreach (in_flight[slot]) in_flight[slot].probe = 0;
+      foreach (aclupd_probe_stash[tuple]) aclupd_probe_stash[tuple] = '0;
+      foreach (rules[index]) begin
+        int tuple;
+        tuple = rules[index].tuple;
+        if (rules[index].home == LOC_STASH) begin
+          aclupd_probe_stash[tuple][rules[index].home_index] = entry_of(index);
+          rules[index].stash_copies = 1;
+        end else begin
+          shadow[tuple][int'(rules[index].home)][rules[index].home_index][rules[index].home_entry] =
+            entry_of(index);
+          rules[index].bank_copies = 1;
+        end
+      end
+    endfunction
+
+    // Update planning, done only with an empty queue so the owners match the banks
+    static function automatic op_t bank_op(input int tuple, input int way, input int bucket,
+                                           input int entry, input acl_entry_t value,
+                                           input int delta);
+      op_t op;
+      op              = '{kind: OP_BANK_WRITE, default: 0};
+      op.tuple        = tuple;
+      op.way          = way;
+      op.index        = bucket;
+      op.entry        = entry;
+      op.value        = value;
+      op.rule_index   = -1;
+      op.copies_delta = delta;
+      return op;
+    endfunction
+
+    static function automatic op_t stash_op(input int tuple, input int entry,
+                                            input acl_entry_t value, input int delta);
+      op_t op;
+      op              = '{kind: OP_STASH, default: 0};
+      op.tuple        = tuple;
+      op.entry        = entry;
+      op.value        = value;
+      op.rule_index   = -1;
+      op.copies_delta = delta;
+      return op;
+    endfunction
+
+    static function automatic op_t home_op(input int index, input acl_entry_t value,
+                                           input int delta);
+      op_t op;
+      if (rules[index].home == LOC_STASH) begin
+        op = stash_op(rules[index].tuple, rules[index].home_index, value, delta);
+      end else begin
+        op = bank_op(
+            rules[index].tuple,
+            int'(rules[index].home),
+            rules[index].home_index,
+            rules[index].home_entry,
+            value,
+            delta
+        );
+      end
+      op.rule_index = index;
+      return op;
+    endfunction
+
+    static function automatic op_t wait_op(input int cycles);
+      op_t op;
+      op             = '{kind: OP_WAIT, default: 0};
+      op.wait_cycles = cycles;
+      op.rule_index  = -1;
+      return op;
+    endfunction
+
+    static function automatic void plan_move(input int index);
+      int         tuple;
+      loc_e       from_kind;
+      int         from_index;
+      int         from_entry;
+      op_t        copy;
+      op_t        clear;
+      move_e      kind;
+      acl_entry_t value;
+      tuple      = rules[index].tuple;
+      from_kind  = rules[index].home;
+      from_index = rules[index].home_index;
+      from_entry = rules[index].home_entry;
+      value      = entry_of(index);
+
+      // The old home stays owned until the clear, so the new one is another slot
+      if (!place(index, from_kind == LOC_STASH ? 0 : 50)) return;
+      claim(index);
+      if (from_kind == LOC_STASH) stash_owner[tuple][from_index] = -1;
+      else bank_owner[tuple][int'(from_kind)][from_index][from_entry] = -1;
+
+      copy = home_op(index, value, 1);
+      if (from_kind == LOC_STASH) clear = stash_op(tuple, from_index, '0, -1);
+      else clear = bank_op(tuple, int'(from_kind), from_index, from_entry, '0, -1);
+      clear.rule_index = index;
+
+      // A stash change made in the same step as a bank write lands one clock
+      // ahead of it. The same edge means the stash flop and the bank change at
+      // one clock edge, which is what the clearing rule allows at its limit.
+      kind = MOVE_LOOSE;
+      if ((from_kind == LOC_STASH) != (rules[index].home == LOC_STASH)) begin
+        kind = $urandom_range(0, 9) == 0 ? MOVE_LOOSE : move_e'($urandom_range(1, 3));
+      end
+      moves_by_kind[int'(kind)]++;
+      rules[index].breaks_rule = 0;
+      if (from_kind == LOC_STASH) begin
+        unique case (kind)
+          MOVE_STASH_EARLY: begin
+            rules[index].breaks_rule = 1;
+            copy.paired = 1;
+            ops.push_back(copy);
+            ops.push_back(clear);
+          end
+          MOVE_SAME_EDGE: begin
+            ops.push_back(copy);
+            ops.push_back(clear);
+          end
+          MOVE_STASH_LATE: begin
+            ops.push_back(copy);
+            ops.push_back(wait_op(0));
+            ops.push_back(clear);
+          end
+          default: ;
+        endcase
+      end else if (rules[index].home == LOC_STASH) begin
+        unique case (kind)
+          MOVE_STASH_EARLY: begin
+            clear.paired = 1;
+            ops.push_back(clear);
+            ops.push_back(copy);
+          end
+          MOVE_SAME_EDGE: begin
+            ops.push_back(clear);
+            ops.push_back(copy);
+          end
+          MOVE_STASH_LATE: begin
+            rules[index].breaks_rule = 1;
+            ops.push_back(clear);
+            ops.push_back(wait_op(0));
+            ops.push_back(copy);
+          end
+          default: ;
+        endcase
+      end
+      if (kind == MOVE_LOOSE) begin
+        loose_moves++;
+        ops.push_back(copy);
+        ops.push_back(wait_op(
+                      $urandom_range(0, 1) == 1 ? $urandom_range(0, 3) : $urandom_range(20, 80)));
+        ops.push_back(clear);
+      end
+    endfunction
+
+    static function automatic void plan_update();
+      int index;
+      int pick;
+      if (rules.size() == 0) return;
+      index = $urandom_range(0, rules.size() - 1);
+      pick  = $urandom_range(0, 99);
+
+      // Half the moves and some live changes start from the stash when it holds anything
+      if (pick < 25 || (pick >= 50 && pick < 65)) begin
+        int stashed[$];
+        foreach (rules[other]) if (rules[other].home == LOC_STASH) stashed.push_back(other);
+        if (stashed.size() > 0) index = stashed[$urandom_range(0, stashed.size()-1)];
+      end
+      focus_rule = index;
+      if (pick < 50) begin
+        plan_move(index);
+      end else if (pick < 85) begin
+        if (!rules[index].frozen) begin
+          logic       [1:0] live;
+          op_t              op;
+          acl_entry_t       value;
+          live = rules[index].live ^ 2'($urandom_range(1, 3));
+          value = entry_of(index);
+          value.live = live;
+          op = home_op(index, value, 0);
+          op.sets_live = 1;
+          op.live = live;
+          ops.push_back(op);
+          toggles++;
+          if (op.kind == OP_STASH) stash_toggles++;
+        end
+      end else begin
+        op_t op;
+        op            = '{kind: OP_BANK_READ, default: 0};
+        op.tuple      = $urandom_range(0, NUM_TUPLES - 1);
+        op.way        = $urandom_range(0, ACL_WAYS - 1);
+        op.index      = $urandom_range(0, ACL_BUCKETS - 1);
+        op.rule_index = -1;
+        ops.push_back(op);
+      end
+    endfunction
+
+    static function automatic void apply_effect(input op_t op);
+      if (op.rule_index < 0) return;
+      if (op.sets_live) rules[op.rule_index].live = op.live;
+      if (op.kind == OP_STASH && op.copies_delta > 0) rules[op.rule_index].stash_cycle = cycle;
+      if (op.kind == OP_STASH) rules[op.rule_index].stash_copies += op.copies_delta;
+      else rules[op.rule_index].bank_copies += op.copies_delta;
+    endfunction
+
+    // Lookup stimulus
+    static function automatic acl_key_t lookup_key();
+      int       pick;
+      acl_key_t key;
+      pick = $urandom_range(0, 9);
+      if (pick < 5 && rules.size() > 0) begin
+        int       index;
+        acl_key_t care;
+        // Most of these aim at the rule being moved or changed
+        index = $urandom_range(0, rules.size() - 1);
+        if (pick < 4 && ops.size() > 0 && focus_rule >= 0) index = focus_rule;
+        care = care_bits(aclupd_probe_mask[rules[index].tuple]);
+        key  = rules[index].key | (random_key(rules[index].key.fam) & ~care);
+      end else if (pick < 8) begin
+        key = flows[$urandom_range(0, FLOWS-1)];
+        if ($urandom_range(0, 1) == 1) key.sport = 16'($urandom);
+        if ($urandom_range(0, 1) == 1) key.dport = 16'($urandom);
+        if ($urandom_range(0, 3) == 0) key.dscp = 6'($urandom);
+      end else begin
+        key = random_key(1'($urandom));
+      end
+      return key;
+    endfunction
+
+    static function automatic intake_t make_intake(input bit probe, input acl_key_t key,
+                                                   input logic version);
+      intake_t intake;
+      int      kind;
+      intake           = '0;
+      intake.req.vrf   = key.vrf;
+      intake.req.fam   = key.fam;
+      intake.req.src   = key.src;
+      intake.req.dst   = key.dst;
+      intake.req.sport = key.sport;
+      intake.req.dport = key.dport;
+      intake.req.proto = key.proto;
+      intake.req.dscp  = key.dscp;
+      intake.req.tag   = TAG_W'($urandom);
+      intake.version   = version;
+      intake.walk_len  = LEN_W'($urandom);
+      kind             = $urandom_range(0, 2);
+      intake.lookup    = probe || kind == 2;
+      intake.walk      = !probe && kind == 1;
+      intake.vrf_err   = !probe && kind == 2;
+      return intake;
+    endfunction
+
+    // The key fields keep their last value while reset is low, as a real intake
+    // bus may, so that stale data behind the reset can be seen to stay unused
+    static function automatic intake_t idle_intake(input acl_key_t key, input logic version);
+      intake_t intake;
+      intake         = make_intake(1'b0, key, version);
+      intake.lookup  = 1'b0;
+      intake.walk    = 1'b0;
+      intake.vrf_err = 1'b0;
+      return intake;
+    endfunction
+
+    // One clock of the testbench, run at the falling edge. A bank write driven in
+    // this clock is seen by lookups whose bank read comes later. A stash change
+    // made now acts like a stash flop loaded at the last rising edge, and it is
+    // seen by the lookup whose bank data returns in this clock, the one that
+    // entered intake two steps ago.
+    static task automatic step(input int probe_percent, input int plan_percent);
+      expect_t  want;
+      bit       probe;
+      acl_key_t key;
+      logic     version;
+
+      // Result of the lookup that entered intake STG_MERGE clocks ago
+      want = expected[int'(cycle%RING)];
+      checks++;
+      if (probe_pipe_result.acl_hit !== want.hit
+        || probe_pipe_result.rule !== (want.hit ? want.rule : '0)
+        || probe_pipe_result.action !== (want.hit ? want.action : cmd_default_action)) begin
+        errors++;
+        if (errors <= MAX_REPORTS) begin
+          $display("ERROR cycle %0d: got hit %0b rule %h action %h, want hit %0b rule %h action %h",
+                   cycle, probe_pipe_result.acl_hit, probe_pipe_result.rule,
+                   probe_pipe_result.action, want.hit, want.rule, want.action);
+        end
+      end
+      expected[int'(cycle%RING)] = '{hit: 0, rule: '0, action: '0};
+
+      // Update read data and write effects from the last clock
+      if (read_pending) begin
+        reads_checked++;
+        if (probe_aclupd_rdata[read_tuple][read_way] !== read_expected) begin
+          errors++;
+          if (errors <= MAX_REPORTS) $display("ERROR cycle %0d: update read data mismatch", cycle);
+        end
+        read_pending = 0;
+      end
+      if (effect_pending) begin
+        apply_effect(effect_op);
+        effect_pending = 0;
+      end
+
+      // Reset in progress
+      arb_probe_acl_valid = '0;
+      foreach (arb_probe_acl[tuple]) arb_probe_acl[tuple] = '0;
+      if (reset_left > 0) begin
+        if (probe_arb_acl_use !== 1'b0) begin
+          errors++;
+          $display("ERROR cycle %0d: bank use during reset", cycle);
+        end
+        reset_left--;
+        if (reset_left == 0) rst_n = 1'b1;
+      end
+
+      // Update engine stand-in
+      if (rst_n && ops.size() == 0 && $urandom_range(0, 99) < plan_percent) plan_update();
+      if (rst_n && ops.size() > 0) begin
+        op_t op;
+        op = ops[0];
+        case (op.kind)
+          OP_STASH: begin
+            aclupd_probe_stash[op.tuple][op.entry] = op.value;
+            apply_effect(op);
+            void'(ops.pop_front());
+          end
+          OP_WAIT: begin
+            if (ops[0].wait_cycles == 0) void'(ops.pop_front());
+            else ops[0].wait_cycles--;
+          end
+          default: begin
+            if (!probe_arb_acl_use) begin
+              arb_probe_acl_valid[op.tuple][op.way] = 1'b1;
+              arb_probe_acl[op.tuple][op.way].addr  = ACL_AW'(op.index);
+              if (op.kind == OP_BANK_WRITE) begin
+                shadow[op.tuple][op.way][op.index][op.entry] = op.value;
+                arb_probe_acl[op.tuple][op.way].we           = 1'b1;
+                arb_probe_acl[op.tuple][op.way].wdata        = shadow[op.tuple][op.way][op.index];
+                effect_pending                               = 1;
+                effect_op                                    = op;
+              end else begin
+                read_pending  = 1;
+                read_expected = shadow[op.tuple][op.way][op.index];
+                read_tuple    = op.tuple;
+                read_way      = op.way;
+              end
+              void'(ops.pop_front());
+              if (op.paired && ops.size() > 0 && ops[0].kind == OP_STASH) begin
+                aclupd_probe_stash[ops[0].tuple][ops[0].entry] = ops[0].value;
+                apply_effect(ops[0]);
+                void'(ops.pop_front());
+              end
+            end
+          end
+        endcase
+      end
+
+      // Reference answer for the lookup whose bank data returns in this clock
+      if (in_flight[1].probe) begin
+        expected[int'((in_flight[1].cycle+STG_MERGE)%RING)] =
+            classify(in_flight[1].key, in_flight[1].version);
+      end
+
+      // Next intake
+      probe   = rst_n && $urandom_range(0, 99) < probe_percent;
+      key     = lookup_key();
+      version = 1'($urandom);
+      if (hold_left > 0) begin
+        probe   = rst_n;
+        key     = held_key;
+        version = held_version;
+        hold_left--;
+      end
+      key_probe_intake = rst_n ? make_intake(probe, key, version) :
+          idle_intake(held_key, held_version);
+      in_flight[1] = in_flight[0];
+      in_flight[0] = '{probe: probe, key: key, version: version, cycle: cycle};
+      if ($urandom_range(0, 499) == 0) cmd_default_action = ACTION_W'($urandom);
+
       @(negedge clk);
       cycle++;
-    end
-    arb_probe_acl_valid = '0;
-  endtask
+    endtask
 
-  task automatic require(input string name, input longint count);
-    if (count == 0) begin
-      errors++;
-      $display("ERROR: scenario never exercised: %s", name);
-    end else begin
-      $display("  %-28s %0d", name, count);
-    end
-  endtask
+    // The short delay lets the asynchronous reset settle before the next check
+    static task automatic start_reset();
+      rst_n = 1'b0;
+      #1;
+      reset_left = RESET_CYCLES;
+      foreach (in_flight[slot]) in_flight[slot].probe = 0;
+      foreach (expected[slot]) expected[slot] = '{hit: 0, rule: '0, action: '0};
+    endtask
+
+    // Writes every bucket of every bank with the shadow, one bucket per clock
+    static task automatic load_tables(input int phase);
+      for (int drain = 0; drain < STG_MERGE + 2; drain++) step(0, 0);
+      build_tables(phase);
+      for (int bucket = 0; bucket < ACL_BUCKETS; bucket++) begin
+        for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
+          for (int way = 0; way < ACL_WAYS; way++) begin
+            arb_probe_acl_valid[tuple][way] = 1'b1;
+            arb_probe_acl[tuple][way].we    = 1'b1;
+            arb_probe_acl[tuple][way].addr  = ACL_AW'(bucket);
+            arb_probe_acl[tuple][way].wdata = shadow[tuple][way][bucket];
+          end
+        end
+        key_probe_intake = '0;
+        foreach (in_flight[slot]) in_flight[slot].probe = 0;
+        @(negedge clk);
+        cycle++;
+      end
+      arb_probe_acl_valid = '0;
+    endtask
+
+    static task automatic require(input string name, input longint count);
+      if (count == 0) begin
+        errors++;
+        $display("ERROR: scenario never exercised: %s", name);
+      end else begin
+        $display("  %-28s %0d", name, count);
+      end
+    endtask
+
+  endclass
+  /* verilator lint_on DECLFILENAME */
 
   initial begin
     int seed;
@@ -870,56 +883,56 @@ module tb_probe;
     rst_n = 1'b1;
 
     for (int phase = 0; phase < PHASES; phase++) begin
-      load_tables(phase);
+      test_program::load_tables(phase);
       for (int count = 0; count < STREAM_CYCLES; count++) begin
         // A few lookups of one hitting key run straight into the reset
         if (phase == 1 && count == STREAM_CYCLES / 2 - 4) begin
           for (int attempt = 0; attempt < 200 && hold_left == 0; attempt++) begin
-            held_key     = lookup_key();
+            held_key     = test_program::lookup_key();
             held_version = 1'($urandom);
-            if (classify(held_key, held_version).hit) begin
+            if (test_program::classify(held_key, held_version).hit) begin
               hold_left = 4;
               reset_after_hit++;
             end
           end
         end
-        if (phase == 1 && count == STREAM_CYCLES / 2) start_reset();
-        if (count >= 1000 && count < 1000 + FULL_RATE_CYCLES) step(100, 40);
-        else step(85, 40);
+        if (phase == 1 && count == STREAM_CYCLES / 2) test_program::start_reset();
+        if (count >= 1000 && count < 1000 + FULL_RATE_CYCLES) test_program::step(100, 40);
+        else test_program::step(85, 40);
         if (phase == 1 && count > STREAM_CYCLES / 2 && count < STREAM_CYCLES / 2 + 60 && in_flight[0].probe)
           reset_lookups++;
       end
       ops.delete();
-      for (int drain = 0; drain < STG_MERGE + 2; drain++) step(0, 0);
+      for (int drain = 0; drain < STG_MERGE + 2; drain++) test_program::step(0, 0);
     end
 
     $display("Coverage:");
-    require("checked results", checks);
-    require("hits", hits);
-    require("misses", misses);
-    require("stash-only hits", stash_only_hits);
-    require("hits mid-move", mid_move_hits);
-    require("priority ties", tie_hits);
-    require("VRF any hits", vrf_any_hits);
-    require("VRF exact hits", vrf_exact_hits);
-    require("port prefix hits", port_prefix_hits);
-    require("IPv4 hits", v4_hits);
-    require("IPv6 hits", v6_hits);
-    require("version 0 hits", version_hits[0]);
-    require("version 1 hits", version_hits[1]);
-    require("version twin hits", twin_hits);
-    require("update reads", reads_checked);
-    require("loose moves", loose_moves);
-    require("moves, stash one clock early", moves_by_kind[MOVE_STASH_EARLY]);
-    require("moves, same edge", moves_by_kind[MOVE_SAME_EDGE]);
-    require("moves, stash one clock late", moves_by_kind[MOVE_STASH_LATE]);
-    require("misses in an early-clear gap", gap_misses);
-    require("hits on a late stash copy", late_copy_hits);
-    require("lookups filtered by version", filtered_lookups);
-    require("stash live bit changes", stash_toggles);
-    require("live bit changes", toggles);
-    require("lookups after reset", reset_lookups);
-    require("hitting lookups into a reset", reset_after_hit);
+    test_program::require("checked results", checks);
+    test_program::require("hits", hits);
+    test_program::require("misses", misses);
+    test_program::require("stash-only hits", stash_only_hits);
+    test_program::require("hits mid-move", mid_move_hits);
+    test_program::require("priority ties", tie_hits);
+    test_program::require("VRF any hits", vrf_any_hits);
+    test_program::require("VRF exact hits", vrf_exact_hits);
+    test_program::require("port prefix hits", port_prefix_hits);
+    test_program::require("IPv4 hits", v4_hits);
+    test_program::require("IPv6 hits", v6_hits);
+    test_program::require("version 0 hits", version_hits[0]);
+    test_program::require("version 1 hits", version_hits[1]);
+    test_program::require("version twin hits", twin_hits);
+    test_program::require("update reads", reads_checked);
+    test_program::require("loose moves", loose_moves);
+    test_program::require("moves, stash one clock early", moves_by_kind[MOVE_STASH_EARLY]);
+    test_program::require("moves, same edge", moves_by_kind[MOVE_SAME_EDGE]);
+    test_program::require("moves, stash one clock late", moves_by_kind[MOVE_STASH_LATE]);
+    test_program::require("misses in an early-clear gap", gap_misses);
+    test_program::require("hits on a late stash copy", late_copy_hits);
+    test_program::require("lookups filtered by version", filtered_lookups);
+    test_program::require("stash live bit changes", stash_toggles);
+    test_program::require("live bit changes", toggles);
+    test_program::require("lookups after reset", reset_lookups);
+    test_program::require("hitting lookups into a reset", reset_after_hit);
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
