@@ -193,51 +193,295 @@ module tb_keyarb;
       .arb_probe_acl_valid  (arb_probe_acl_valid)
   );
 
-  // Helpers
-  function automatic bit chance(int percent);
-    return $urandom_range(99) < percent;
-  endfunction
+  // Helpers and tests are static methods of a class, because Verilator inlines a module task
+  // at every call site and the program then takes many minutes to compile. A class method is
+  // compiled once.
+  /* verilator lint_off DECLFILENAME */
+  class test_program;
 
-  function automatic logic [WIDE_W-1:0] random_wide();
-    logic [WIDE_W-1:0] value;
-    for (int i = 0; i < WIDE_W / 32; i++) value[32*i+:32] = $urandom;
-    return value;
-  endfunction
+    // Helpers
+    static function automatic bit chance(int percent);
+      return $urandom_range(99) < percent;
+    endfunction
 
-  function automatic void fail(string message);
-    errors++;
-    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, message);
-  endfunction
+    static function automatic logic [WIDE_W-1:0] random_wide();
+      logic [WIDE_W-1:0] value;
+      for (int i = 0; i < WIDE_W / 32; i++) value[32*i+:32] = $urandom;
+      return value;
+    endfunction
 
-  // Reference intake for a lookup
-  function automatic int client_width(int client);
-    if (client == CLIENT_ROOT) return $bits(root_acc_t);
-    if (client < CLIENT_LPMUPD_RES) return $bits(node_acc_t);
-    if (client < CLIENT_HOST) return $bits(res_acc_t);
-    if (client < CLIENT_ACL) return $bits(host_acc_t);
-    return $bits(acl_acc_t);
-  endfunction
+    static function automatic void fail(string message);
+      errors++;
+      if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, message);
+    endfunction
 
-  function automatic logic [WIDE_W-1:0] random_access(int client);
-    logic [WIDE_W-1:0] value;
-    value = random_wide();
-    for (int i = client_width(client); i < WIDE_W; i++) value[i] = 1'b0;
-    return value;
-  endfunction
+    // Reference intake for a lookup
+    static function automatic int client_width(int client);
+      if (client == CLIENT_ROOT) return $bits(root_acc_t);
+      if (client < CLIENT_LPMUPD_RES) return $bits(node_acc_t);
+      if (client < CLIENT_HOST) return $bits(res_acc_t);
+      if (client < CLIENT_ACL) return $bits(host_acc_t);
+      return $bits(acl_acc_t);
+    endfunction
 
-  function automatic intake_t expected_intake(lookup_req_t request, logic version);
-    intake_t value;
-    value = '0;
-    value.lookup = 1'b1;
-    value.req = request;
-    if (request.fam == FAM_V4) begin
-      value.req.dst = {request.dst[31:0], 96'b0};
-      value.req.src = {request.src[31:0], 96'b0};
-    end
-    value.version = version;
-    value.vrf_err = int'(request.vrf) >= NUM_VRF;
-    return value;
-  endfunction
+    static function automatic logic [WIDE_W-1:0] random_access(int client);
+      logic [WIDE_W-1:0] value;
+      value = random_wide();
+      for (int i = client_width(client); i < WIDE_W; i++) value[i] = 1'b0;
+      return value;
+    endfunction
+
+    static function automatic intake_t expected_intake(lookup_req_t request, logic version);
+      intake_t value;
+      value = '0;
+      value.lookup = 1'b1;
+      value.req = request;
+      if (request.fam == FAM_V4) begin
+        value.req.dst = {request.dst[31:0], 96'b0};
+        value.req.src = {request.src[31:0], 96'b0};
+      end
+      value.version = version;
+      value.vrf_err = int'(request.vrf) >= NUM_VRF;
+      return value;
+    endfunction
+
+    static function automatic lookup_req_t random_request();
+      lookup_req_t request;
+      logic [WIDE_W-1:0] bits;
+      bits = random_wide();
+      request = bits[$bits(lookup_req_t)-1:0];
+      if (mode == MODE_SATURATE) begin
+        request.fam = FAM_V6;
+        request.vrf = VRF_W'($urandom_range(NUM_VRF - 1));
+      end else if (chance(80)) begin
+        request.vrf = VRF_W'($urandom_range(NUM_VRF - 1));
+      end
+      return request;
+    endfunction
+
+    static function automatic walk_req_t random_walk();
+      walk_req_t walk;
+      logic [WIDE_W-1:0] bits;
+      bits = random_wide();
+      walk = bits[$bits(walk_req_t)-1:0];
+      walk.vrf = VRF_W'($urandom_range(NUM_VRF - 1));
+      walk.len = chance(10) ? 8'd128 : LEN_W'($urandom_range(64));
+      return walk;
+    endfunction
+
+    static task automatic reset_model();
+      if (req_ready || res_valid || key_lpmupd_walk_ready || arb_key_bubble || (|client_grant))
+        fail("valid or ready high in reset");
+      pending.delete();
+      outstanding = 0;
+      run_length = 0;
+      bubble_expected = 1'b0;
+      init_done_seen = 1'b0;
+      run_seen = 1'b0;
+      walk_check = 1'b0;
+      lookup_accept_q = 1'b0;
+      walk_accept_q = 1'b0;
+      accept_history = '0;
+      result_history = '0;
+    endtask
+
+    static task automatic check_cycle();
+      logic lookup_accept;
+      logic walk_accept;
+      logic result_take;
+      logic update_wait;
+      int   grants;
+      int   winner;
+
+      lookup_accept = req_valid && req_ready;
+      walk_accept   = lpmupd_key_walk_valid && key_lpmupd_walk_ready;
+      result_take   = res_valid && res_ready;
+
+      // Intake contents from the previous cycle
+      if (walk_check) begin
+        if (!key_pipe_intake.walk || key_pipe_intake.lookup
+          || key_pipe_intake.req.vrf != walk_sent.vrf || key_pipe_intake.req.fam != walk_sent.fam
+          || key_pipe_intake.req.dst != walk_sent.addr || key_pipe_intake.walk_len != walk_sent.len)
+          fail("walk intake mismatch");
+      end else if (key_pipe_intake.walk) begin
+        fail("walk in intake without a walk handshake");
+      end
+      if (pending.size() > 0 && pending[$].accept_cycle == cycle - 1) begin
+        intake_t want;
+        want = pending[$].expected;
+        if (!key_pipe_intake.lookup || key_pipe_intake.walk || key_pipe_intake.req != want.req
+          || key_pipe_intake.version != want.version || key_pipe_intake.vrf_err != want.vrf_err)
+          fail($sformatf("lookup intake mismatch for tag %h", want.req.tag));
+      end else if (key_pipe_intake.lookup) begin
+        fail("lookup in intake without a request handshake");
+      end
+
+      // Ready, walk ready and bubble against the reference
+      if (arb_key_bubble !== bubble_expected) fail("forced bubble differs from the reference");
+      if (req_ready !== (init_done_seen && !bubble_expected && outstanding < RESULT_FIFO_DEPTH))
+        fail($sformatf("req_ready %b with %0d outstanding", req_ready, outstanding));
+      if (key_lpmupd_walk_ready !== (run_seen && !lookup_accept)) fail("walk ready differs");
+      if (init_done_seen && !arb_key_bubble && !req_ready) credit_stalls++;
+      if (arb_key_bubble) bubbles_seen++;
+
+      // Result order, contents and timing
+      if (res_valid !== (pending.size() > 0 && cycle >= pending[0].accept_cycle + LOOKUP_LATENCY))
+        fail("result valid at the wrong time");
+      if (res_valid && pending.size() > 0) begin
+        result_t want;
+        want = pipe_answer(pending[0].expected);
+        if (res_result != want)
+          fail($sformatf("result mismatch: tag %h, expected tag %h", res_result.tag, want.tag));
+      end
+      if (result_take && pending.size() > 0) begin
+        if ((mode == MODE_FULL_RATE || mode == MODE_SATURATE)
+          && cycle - pending[0].accept_cycle != LOOKUP_LATENCY)
+          fail($sformatf("latency %0d", cycle - pending[0].accept_cycle));
+        void'(pending.pop_front());
+        results_taken++;
+      end
+
+      // Bank arbitration
+      update_wait = lpmupd_key_walk_valid;
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        int   waiting;
+        logic data_ok;
+        grants  = 0;
+        waiting = 0;
+        winner  = -1;
+        data_ok = 1'b1;
+        for (int client = 0; client < NUM_CLIENTS; client++) begin
+          if (client_bank[client] != bank) continue;
+          if (client_valid[client]) waiting++;
+          if (client_grant[client]) begin
+            grants++;
+            winner = client;
+            if (!client_valid[client] || bank_use[bank])
+              fail($sformatf("bad grant to client %0d", client));
+            if (bank != BANK_ACL && bank_out_data[bank] != client_data[client]) data_ok = 1'b0;
+            client_grants[client]++;
+            if (client_wait[client] > max_wait_seen) max_wait_seen = client_wait[client];
+            if (mode == MODE_SATURATE && client_wait[client] > MAX_WAIT)
+              fail($sformatf("client %0d waited %0d cycles", client, client_wait[client]));
+          end else if (client_valid[client]) begin
+            update_wait = 1'b1;
+          end
+        end
+        if (!data_ok) fail($sformatf("granted access on bank %0d differs from the request", bank));
+        if (bank != BANK_ACL && grants > 1) fail($sformatf("%0d grants on bank %0d", grants, bank));
+        if (bank_out_valid[bank] !== (grants > 0)) fail($sformatf("bank %0d valid differs", bank));
+        if (!bank_use[bank] && waiting > 0 && grants == 0)
+          fail($sformatf("bank %0d left idle", bank));
+      end
+      for (int client = CLIENT_ACL; client < NUM_CLIENTS; client++) begin
+        int tuple;
+        int way;
+        tuple = (client - CLIENT_ACL) / 2;
+        way   = (client - CLIENT_ACL) % 2;
+        if (arb_probe_acl_valid[tuple][way] !== client_grant[client]) fail("ACL valid differs");
+      end
+
+      // Throughput windows
+      accept_history = {accept_history[30:0], lookup_accept};
+      result_history = {result_history[30:0], result_take};
+      if (mode == MODE_FULL_RATE && cycle - mode_start >= 64) begin
+        window_cycles++;
+        if (lookup_accept) window_accepts++;
+        if (result_take) window_results++;
+      end
+      if (mode == MODE_SATURATE && cycle - mode_start >= 32 + LOOKUP_LATENCY) begin
+        if ($countones(accept_history) < BUBBLE_PERIOD - 1)
+          fail($sformatf("%0d lookups in 32 clocks", $countones(accept_history)));
+        if ($countones(result_history) < BUBBLE_PERIOD - 1)
+          fail($sformatf("%0d results in 32 clocks", $countones(result_history)));
+      end
+
+      // Strobes
+      if (key_cmd_lookup_strobe) lookup_strobes++;
+      if (key_cmd_walk_strobe) walk_strobes++;
+      if (key_cmd_lookup_strobe !== lookup_accept_q || key_cmd_walk_strobe !== walk_accept_q)
+        fail("intake strobes differ from the handshakes");
+      lookup_accept_q = lookup_accept;
+      walk_accept_q   = walk_accept;
+      if (arb_cmd_bubble_strobe !== arb_key_bubble) fail("bubble strobe differs");
+
+      // Next-state reference
+      if (lookup_accept && walk_accept) fail("lookup and walk accepted together");
+      if (lookup_accept) begin
+        pending.push_back('{expected_intake(req_request, aclupd_version), cycle});
+        lookups_accepted++;
+      end
+      walk_check = walk_accept;
+      if (walk_accept) begin
+        walk_sent = lpmupd_key_walk;
+        walks_accepted++;
+      end
+      outstanding = outstanding + (lookup_accept ? 1 : 0) - (result_take ? 1 : 0);
+      if (outstanding > RESULT_FIFO_DEPTH) fail("more results outstanding than the FIFO holds");
+      bubble_expected = update_wait && lookup_accept && run_length >= BUBBLE_PERIOD - 2;
+      run_length = lookup_accept ? run_length + 1 : 0;
+      init_done_seen = init_done;
+      run_seen = 1'b1;
+    endtask
+
+    // Sequence
+    static task automatic set_mode(mode_e next);
+      mode = MODE_DRAIN;
+      all_banks_busy = 1'b0;
+      hold_requests = 1'b1;
+      update_percent = 0;
+      walk_percent = 0;
+      ready_percent = 100;
+      while (pending.size() > 0 || req_valid || lpmupd_key_walk_valid || (|client_valid)) begin
+        @(posedge clk);
+      end
+      repeat (PIPE_DEPTH + 2) @(posedge clk);
+      mode = next;
+      mode_start = cycle;
+      hold_requests = 1'b0;
+      all_banks_busy = 1'b0;
+      unique case (next)
+        MODE_RANDOM: begin
+          request_percent = 20 + int'($urandom_range(75));
+          ready_percent = 30 + int'($urandom_range(70));
+          update_percent = int'($urandom_range(30));
+          walk_percent = int'($urandom_range(20));
+        end
+        MODE_FULL_RATE: begin
+          request_percent = 100;
+          ready_percent   = 100;
+        end
+        MODE_SATURATE: begin
+          request_percent = 100;
+          ready_percent = 100;
+          update_percent = 100;
+          walk_percent = 5;
+          all_banks_busy = 1'b1;
+        end
+        default: begin
+          request_percent = 100;
+          ready_percent = 5;
+          update_percent = 10;
+          walk_percent = 5;
+        end
+      endcase
+    endtask
+
+    static task automatic apply_reset(int cycles);
+      @(negedge clk);
+      rst_n = 1'b0;
+      init_done = 1'b0;
+      repeat (cycles) @(negedge clk);
+      rst_n = 1'b1;
+    endtask
+
+    static task automatic run_mode(mode_e next, int cycles);
+      set_mode(next);
+      repeat (cycles) @(posedge clk);
+    endtask
+
+  endclass
+  /* verilator lint_on DECLFILENAME */
 
   // Stand-in pipe answer, a fixed function of the intake
   function automatic result_t pipe_answer(intake_t intake);
@@ -251,30 +495,6 @@ module tb_keyarb;
     value.action    = intake.req.dscp[3:0];
     value.error     = intake.vrf_err;
     return value;
-  endfunction
-
-  function automatic lookup_req_t random_request();
-    lookup_req_t request;
-    logic [WIDE_W-1:0] bits;
-    bits = random_wide();
-    request = bits[$bits(lookup_req_t)-1:0];
-    if (mode == MODE_SATURATE) begin
-      request.fam = FAM_V6;
-      request.vrf = VRF_W'($urandom_range(NUM_VRF - 1));
-    end else if (chance(80)) begin
-      request.vrf = VRF_W'($urandom_range(NUM_VRF - 1));
-    end
-    return request;
-  endfunction
-
-  function automatic walk_req_t random_walk();
-    walk_req_t walk;
-    logic [WIDE_W-1:0] bits;
-    bits = random_wide();
-    walk = bits[$bits(walk_req_t)-1:0];
-    walk.vrf = VRF_W'($urandom_range(NUM_VRF - 1));
-    walk.len = chance(10) ? 8'd128 : LEN_W'($urandom_range(64));
-    return walk;
   endfunction
 
   // Clock
@@ -384,10 +604,10 @@ module tb_keyarb;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_valid   <= 1'b0;
-      req_request <= random_request();
+      req_request <= test_program::random_request();
     end else if (!req_valid || req_ready) begin
-      req_valid   <= !hold_requests && chance(request_percent);
-      req_request <= random_request();
+      req_valid   <= !hold_requests && test_program::chance(request_percent);
+      req_request <= test_program::random_request();
     end
   end
 
@@ -396,8 +616,8 @@ module tb_keyarb;
       res_ready <= 1'b0;
       aclupd_version <= 1'b0;
     end else begin
-      res_ready <= chance(ready_percent);
-      if (chance(3)) aclupd_version <= ~aclupd_version;
+      res_ready <= test_program::chance(ready_percent);
+      if (test_program::chance(3)) aclupd_version <= ~aclupd_version;
     end
   end
 
@@ -405,16 +625,18 @@ module tb_keyarb;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lpmupd_key_walk_valid <= 1'b0;
-      lpmupd_key_walk <= random_walk();
+      lpmupd_key_walk <= test_program::random_walk();
       walk_busy <= 0;
     end else begin
       if (walk_busy > 0) walk_busy <= walk_busy - 1;
       if (lpmupd_key_walk_valid && key_lpmupd_walk_ready) begin
         lpmupd_key_walk_valid <= 1'b0;
         walk_busy <= PIPE_DEPTH;
-      end else if (!lpmupd_key_walk_valid && walk_busy == 0 && chance(walk_percent)) begin
+      end else if (!lpmupd_key_walk_valid && walk_busy == 0 && test_program::chance(
+              walk_percent
+          )) begin
         lpmupd_key_walk_valid <= 1'b1;
-        lpmupd_key_walk <= random_walk();
+        lpmupd_key_walk <= test_program::random_walk();
       end
     end
   end
@@ -424,16 +646,16 @@ module tb_keyarb;
     if (!rst_n) begin
       client_valid <= '0;
       for (int client = 0; client < NUM_CLIENTS; client++) begin
-        client_data[client] <= random_access(client);
+        client_data[client] <= test_program::random_access(client);
         client_wait[client] <= 0;
       end
     end else begin
       for (int client = 0; client < NUM_CLIENTS; client++) begin
         if (!client_valid[client] || client_grant[client]) begin
-          client_valid[client] <= (only_client < 0 || only_client == client) && chance(
+          client_valid[client] <= (only_client < 0 || only_client == client) && test_program::chance(
               update_percent
           );
-          client_data[client] <= random_access(client);
+          client_data[client] <= test_program::random_access(client);
           client_wait[client] <= 0;
         end else begin
           client_wait[client] <= client_wait[client] + 1;
@@ -445,166 +667,11 @@ module tb_keyarb;
   // Checks
   always @(posedge clk) begin
     if (!rst_n) begin
-      reset_model();
+      test_program::reset_model();
     end else begin
-      check_cycle();
+      test_program::check_cycle();
     end
   end
-
-  task automatic reset_model();
-    if (req_ready || res_valid || key_lpmupd_walk_ready || arb_key_bubble || (|client_grant))
-      fail("valid or ready high in reset");
-    pending.delete();
-    outstanding = 0;
-    run_length = 0;
-    bubble_expected = 1'b0;
-    init_done_seen = 1'b0;
-    run_seen = 1'b0;
-    walk_check = 1'b0;
-    lookup_accept_q = 1'b0;
-    walk_accept_q = 1'b0;
-    accept_history = '0;
-    result_history = '0;
-  endtask
-
-  task automatic check_cycle();
-    logic lookup_accept;
-    logic walk_accept;
-    logic result_take;
-    logic update_wait;
-    int   grants;
-    int   winner;
-
-    lookup_accept = req_valid && req_ready;
-    walk_accept   = lpmupd_key_walk_valid && key_lpmupd_walk_ready;
-    result_take   = res_valid && res_ready;
-
-    // Intake contents from the previous cycle
-    if (walk_check) begin
-      if (!key_pipe_intake.walk || key_pipe_intake.lookup
-          || key_pipe_intake.req.vrf != walk_sent.vrf || key_pipe_intake.req.fam != walk_sent.fam
-          || key_pipe_intake.req.dst != walk_sent.addr || key_pipe_intake.walk_len != walk_sent.len)
-        fail("walk intake mismatch");
-    end else if (key_pipe_intake.walk) begin
-      fail("walk in intake without a walk handshake");
-    end
-    if (pending.size() > 0 && pending[$].accept_cycle == cycle - 1) begin
-      intake_t want;
-      want = pending[$].expected;
-      if (!key_pipe_intake.lookup || key_pipe_intake.walk || key_pipe_intake.req != want.req
-          || key_pipe_intake.version != want.version || key_pipe_intake.vrf_err != want.vrf_err)
-        fail($sformatf("lookup intake mismatch for tag %h", want.req.tag));
-    end else if (key_pipe_intake.lookup) begin
-      fail("lookup in intake without a request handshake");
-    end
-
-    // Ready, walk ready and bubble against the reference
-    if (arb_key_bubble !== bubble_expected) fail("forced bubble differs from the reference");
-    if (req_ready !== (init_done_seen && !bubble_expected && outstanding < RESULT_FIFO_DEPTH))
-      fail($sformatf("req_ready %b with %0d outstanding", req_ready, outstanding));
-    if (key_lpmupd_walk_ready !== (run_seen && !lookup_accept)) fail("walk ready differs");
-    if (init_done_seen && !arb_key_bubble && !req_ready) credit_stalls++;
-    if (arb_key_bubble) bubbles_seen++;
-
-    // Result order, contents and timing
-    if (res_valid !== (pending.size() > 0 && cycle >= pending[0].accept_cycle + LOOKUP_LATENCY))
-      fail("result valid at the wrong time");
-    if (res_valid && pending.size() > 0) begin
-      result_t want;
-      want = pipe_answer(pending[0].expected);
-      if (res_result != want)
-        fail($sformatf("result mismatch: tag %h, expected tag %h", res_result.tag, want.tag));
-    end
-    if (result_take && pending.size() > 0) begin
-      if ((mode == MODE_FULL_RATE || mode == MODE_SATURATE)
-          && cycle - pending[0].accept_cycle != LOOKUP_LATENCY)
-        fail($sformatf("latency %0d", cycle - pending[0].accept_cycle));
-      void'(pending.pop_front());
-      results_taken++;
-    end
-
-    // Bank arbitration
-    update_wait = lpmupd_key_walk_valid;
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      int   waiting;
-      logic data_ok;
-      grants  = 0;
-      waiting = 0;
-      winner  = -1;
-      data_ok = 1'b1;
-      for (int client = 0; client < NUM_CLIENTS; client++) begin
-        if (client_bank[client] != bank) continue;
-        if (client_valid[client]) waiting++;
-        if (client_grant[client]) begin
-          grants++;
-          winner = client;
-          if (!client_valid[client] || bank_use[bank])
-            fail($sformatf("bad grant to client %0d", client));
-          if (bank != BANK_ACL && bank_out_data[bank] != client_data[client]) data_ok = 1'b0;
-          client_grants[client]++;
-          if (client_wait[client] > max_wait_seen) max_wait_seen = client_wait[client];
-          if (mode == MODE_SATURATE && client_wait[client] > MAX_WAIT)
-            fail($sformatf("client %0d waited %0d cycles", client, client_wait[client]));
-        end else if (client_valid[client]) begin
-          update_wait = 1'b1;
-        end
-      end
-      if (!data_ok) fail($sformatf("granted access on bank %0d differs from the request", bank));
-      if (bank != BANK_ACL && grants > 1) fail($sformatf("%0d grants on bank %0d", grants, bank));
-      if (bank_out_valid[bank] !== (grants > 0)) fail($sformatf("bank %0d valid differs", bank));
-      if (!bank_use[bank] && waiting > 0 && grants == 0)
-        fail($sformatf("bank %0d left idle", bank));
-    end
-    for (int client = CLIENT_ACL; client < NUM_CLIENTS; client++) begin
-      int tuple;
-      int way;
-      tuple = (client - CLIENT_ACL) / 2;
-      way   = (client - CLIENT_ACL) % 2;
-      if (arb_probe_acl_valid[tuple][way] !== client_grant[client]) fail("ACL valid differs");
-    end
-
-    // Throughput windows
-    accept_history = {accept_history[30:0], lookup_accept};
-    result_history = {result_history[30:0], result_take};
-    if (mode == MODE_FULL_RATE && cycle - mode_start >= 64) begin
-      window_cycles++;
-      if (lookup_accept) window_accepts++;
-      if (result_take) window_results++;
-    end
-    if (mode == MODE_SATURATE && cycle - mode_start >= 32 + LOOKUP_LATENCY) begin
-      if ($countones(accept_history) < BUBBLE_PERIOD - 1)
-        fail($sformatf("%0d lookups in 32 clocks", $countones(accept_history)));
-      if ($countones(result_history) < BUBBLE_PERIOD - 1)
-        fail($sformatf("%0d results in 32 clocks", $countones(result_history)));
-    end
-
-    // Strobes
-    if (key_cmd_lookup_strobe) lookup_strobes++;
-    if (key_cmd_walk_strobe) walk_strobes++;
-    if (key_cmd_lookup_strobe !== lookup_accept_q || key_cmd_walk_strobe !== walk_accept_q)
-      fail("intake strobes differ from the handshakes");
-    lookup_accept_q = lookup_accept;
-    walk_accept_q   = walk_accept;
-    if (arb_cmd_bubble_strobe !== arb_key_bubble) fail("bubble strobe differs");
-
-    // Next-state reference
-    if (lookup_accept && walk_accept) fail("lookup and walk accepted together");
-    if (lookup_accept) begin
-      pending.push_back('{expected_intake(req_request, aclupd_version), cycle});
-      lookups_accepted++;
-    end
-    walk_check = walk_accept;
-    if (walk_accept) begin
-      walk_sent = lpmupd_key_walk;
-      walks_accepted++;
-    end
-    outstanding = outstanding + (lookup_accept ? 1 : 0) - (result_take ? 1 : 0);
-    if (outstanding > RESULT_FIFO_DEPTH) fail("more results outstanding than the FIFO holds");
-    bubble_expected = update_wait && lookup_accept && run_length >= BUBBLE_PERIOD - 2;
-    run_length = lookup_accept ? run_length + 1 : 0;
-    init_done_seen = init_done;
-    run_seen = 1'b1;
-  endtask
 
   // Cycle count and watchdog
   always @(posedge clk) begin
@@ -615,62 +682,6 @@ module tb_keyarb;
       $finish;
     end
   end
-
-  // Sequence
-  task automatic set_mode(mode_e next);
-    mode = MODE_DRAIN;
-    all_banks_busy = 1'b0;
-    hold_requests = 1'b1;
-    update_percent = 0;
-    walk_percent = 0;
-    ready_percent = 100;
-    while (pending.size() > 0 || req_valid || lpmupd_key_walk_valid || (|client_valid)) begin
-      @(posedge clk);
-    end
-    repeat (PIPE_DEPTH + 2) @(posedge clk);
-    mode = next;
-    mode_start = cycle;
-    hold_requests = 1'b0;
-    all_banks_busy = 1'b0;
-    unique case (next)
-      MODE_RANDOM: begin
-        request_percent = 20 + int'($urandom_range(75));
-        ready_percent = 30 + int'($urandom_range(70));
-        update_percent = int'($urandom_range(30));
-        walk_percent = int'($urandom_range(20));
-      end
-      MODE_FULL_RATE: begin
-        request_percent = 100;
-        ready_percent   = 100;
-      end
-      MODE_SATURATE: begin
-        request_percent = 100;
-        ready_percent = 100;
-        update_percent = 100;
-        walk_percent = 5;
-        all_banks_busy = 1'b1;
-      end
-      default: begin
-        request_percent = 100;
-        ready_percent = 5;
-        update_percent = 10;
-        walk_percent = 5;
-      end
-    endcase
-  endtask
-
-  task automatic apply_reset(int cycles);
-    @(negedge clk);
-    rst_n = 1'b0;
-    init_done = 1'b0;
-    repeat (cycles) @(negedge clk);
-    rst_n = 1'b1;
-  endtask
-
-  task automatic run_mode(mode_e next, int cycles);
-    set_mode(next);
-    repeat (cycles) @(posedge clk);
-  endtask
 
   initial begin
     int seed;
@@ -710,65 +721,68 @@ module tb_keyarb;
     repeat (3 + $urandom_range(20)) @(negedge clk);
     init_done = 1'b1;
 
-    run_mode(MODE_RANDOM, 3000);
+    test_program::run_mode(MODE_RANDOM, 3000);
 
-    set_mode(MODE_FULL_RATE);
+    test_program::set_mode(MODE_FULL_RATE);
     bubbles_seen   = 0;
     window_cycles  = 0;
     window_accepts = 0;
     window_results = 0;
     repeat (2000) @(posedge clk);
     if (window_accepts != window_cycles || window_results != window_cycles)
-      fail($sformatf(
-           "full rate: %0d lookups and %0d results in %0d clocks",
-           window_accepts,
-           window_results,
-           window_cycles
-           ));
-    if (bubbles_seen != 0) fail("bubble without update work");
+      test_program::fail($sformatf(
+                         "full rate: %0d lookups and %0d results in %0d clocks",
+                         window_accepts,
+                         window_results,
+                         window_cycles
+                         ));
+    if (bubbles_seen != 0) test_program::fail("bubble without update work");
     $display("full rate: %0d lookups and %0d results in %0d clocks", window_accepts,
              window_results, window_cycles);
 
     lookups_before = lookups_accepted;
     bubbles_seen   = 0;
-    run_mode(MODE_SATURATE, 4000);
+    test_program::run_mode(MODE_SATURATE, 4000);
     $display("saturated: %0d lookups, %0d forced bubbles, longest update wait %0d clocks",
              lookups_accepted - lookups_before, bubbles_seen, max_wait_seen);
-    if (bubbles_seen == 0) fail("no forced bubble under saturated updates");
+    if (bubbles_seen == 0) test_program::fail("no forced bubble under saturated updates");
     for (int client = 0; client < NUM_CLIENTS; client++)
-    if (client_grants[client] == 0) fail($sformatf("client %0d never granted", client));
+    if (client_grants[client] == 0)
+      test_program::fail($sformatf("client %0d never granted", client));
 
     // One waiting client at a time, so that each one alone must force the bubble
     foreach (single_clients[pick]) begin
       only_client  = single_clients[pick];
       bubbles_seen = 0;
-      run_mode(MODE_SATURATE, 300);
-      if (bubbles_seen == 0) fail($sformatf("client %0d alone forced no bubble", only_client));
+      test_program::run_mode(MODE_SATURATE, 300);
+      if (bubbles_seen == 0)
+        test_program::fail($sformatf("client %0d alone forced no bubble", only_client));
     end
     only_client   = -1;
 
     credit_stalls = 0;
-    run_mode(MODE_BACKPRESSURE, 1500);
-    if (credit_stalls == 0) fail("backpressure never dropped ready");
+    test_program::run_mode(MODE_BACKPRESSURE, 1500);
+    if (credit_stalls == 0) test_program::fail("backpressure never dropped ready");
     $display("backpressure: ready low for credits in %0d clocks", credit_stalls);
 
     // Reset in mid-traffic, with requests held across the release
-    run_mode(MODE_RANDOM, 500 + $urandom_range(500));
+    test_program::run_mode(MODE_RANDOM, 500 + $urandom_range(500));
     request_percent = 100;
     walk_percent = 50;
-    apply_reset(2 + $urandom_range(5));
+    test_program::apply_reset(2 + $urandom_range(5));
     repeat ($urandom_range(3)) @(negedge clk);
     init_done = 1'b1;
     repeat (2000) @(posedge clk);
 
-    run_mode(MODE_RANDOM, 2000);
-    run_mode(MODE_BACKPRESSURE, 1000);
+    test_program::run_mode(MODE_RANDOM, 2000);
+    test_program::run_mode(MODE_BACKPRESSURE, 1000);
 
     // Drain
-    set_mode(MODE_RANDOM);
+    test_program::set_mode(MODE_RANDOM);
     hold_requests = 1'b1;
     repeat (4 * RESULT_FIFO_DEPTH + PIPE_DEPTH) @(posedge clk);
-    if (pending.size() != 0) fail($sformatf("%0d results never returned", pending.size()));
+    if (pending.size() != 0)
+      test_program::fail($sformatf("%0d results never returned", pending.size()));
 
     $display("lookups %0d, results %0d, walks %0d, strobes %0d/%0d, errors %0d", lookups_accepted,
              results_taken, walks_accepted, lookup_strobes, walk_strobes, errors);
