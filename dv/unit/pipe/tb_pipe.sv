@@ -239,107 +239,115 @@ module tb_pipe;
     end
   end
 
-  // Stimulus
+  // Helpers and tests are static methods of a class, because Verilator inlines a module task
+  // at every call site and the program then takes many minutes to compile. A class method is
+  // compiled once.
+  /* verilator lint_off DECLFILENAME */
+  class test_program;
 
-  function automatic bit clients_idle();
-    return m.queues_empty() && !root_req_valid && !res_req_valid && node_req_valid == '0 &&
+    // Stimulus
+    static function automatic bit clients_idle();
+      return m.queues_empty() && !root_req_valid && !res_req_valid && node_req_valid == '0 &&
         host_req_valid == '0;
-  endfunction
+    endfunction
 
-  task automatic drive_entry(input intake_t entry);
-    acl_result_t acl;
-    @(posedge clk);
-    key_pipe_intake <= entry;
-    m.expect_entry(entry, cycle + 1, acl);
-    acl_ring[(cycle+1+STG_MERGE)%RING] = acl;
-  endtask
+    static task automatic drive_entry(input intake_t entry);
+      acl_result_t acl;
+      @(posedge clk);
+      key_pipe_intake <= entry;
+      m.expect_entry(entry, cycle + 1, acl);
+      acl_ring[(cycle+1+STG_MERGE)%RING] = acl;
+    endtask
 
-  task automatic drive_idle();
-    @(posedge clk);
-    key_pipe_intake <= '0;
-  endtask
+    static task automatic drive_idle();
+      @(posedge clk);
+      key_pipe_intake <= '0;
+    endtask
 
-  task automatic drain();
-    int waited = 0;
-    repeat (PIPE_DEPTH + 4) drive_idle();
-    while (!clients_idle()) begin
-      drive_idle();
-      waited++;
-      if (waited > 200000) begin
-        m.fail("update clients never drained");
-        break;
-      end
-    end
-  endtask
-
-  task automatic drive_lookup(input logic [VRF_W-1:0] vrf, input logic fam,
-                              input logic [ADDR_W-1:0] dst);
-    intake_t entry;
-    entry = m.random_lookup();
-    entry.vrf_err = 1'b0;
-    entry.req.vrf = vrf;
-    entry.req.fam = fam;
-    entry.req.dst = dst;
-    drive_entry(entry);
-  endtask
-
-  // Directed lookups for the listed lengths and the IPv4 host alias
-  task automatic directed_lookups();
-    logic [31:0] v4[] = '{
-        32'h0A01_0203,
-        32'h0B00_0001,
-        32'h0A01_0202,
-        32'h0A01_0205,
-        32'hA123_4567,
-        32'h0F00_0000,
-        32'hC000_0001,
-        32'h4000_0001
-    };
-    logic [ADDR_W-1:0] v6[] = '{
-        {64'h0A01_0203_0000_0000, 64'h0},
-        {64'h0B00_0001_0000_0000, 64'h0},
-        {64'h2001_0DB8_0000_0001, 64'h5},
-        {64'h2001_0DB8_0000_0001, 64'h6},
-        {64'h2001_0DB8_0000_0002, 64'h0},
-        {64'h2A00_0000_0000_0000, 64'h0},
-        {64'h2F00_0000_0000_0000, 64'h0},
-        {64'h9000_0000_0000_0000, 64'h0}
-    };
-    foreach (v4[i]) drive_lookup(12, FAM_V4, {v4[i], 96'b0});
-    foreach (v6[i]) drive_lookup(12, FAM_V6, v6[i]);
-    drive_lookup(2, FAM_V4, {32'h1234_5678, 96'b0});
-    drive_lookup(2, FAM_V6, {64'hFEDC_BA98_7654_3210, 64'h1});
-  endtask
-
-  task automatic stream(input int count, input int idle_percent, input int walk_percent);
-    for (int i = 0; i < count; i++) begin
-      int pick = $urandom_range(0, 99);
-      if (pick < idle_percent) begin
+    static task automatic drain();
+      int waited = 0;
+      repeat (PIPE_DEPTH + 4) drive_idle();
+      while (!clients_idle()) begin
         drive_idle();
-        if ($urandom_range(0, 1) == 0) m.queue_scratch_access();
-      end else if (pick < idle_percent + walk_percent && cycle > last_walk_cycle + PIPE_DEPTH) begin
-        // brl_lpm_upd keeps one walk in flight
-        last_walk_cycle = cycle;
-        drive_entry(m.random_walk());
-      end else begin
-        drive_entry(m.random_lookup());
+        waited++;
+        if (waited > 200000) begin
+          m.fail("update clients never drained");
+          break;
+        end
       end
-      if ($urandom_range(0, 3) == 0) m.queue_scratch_access();
-    end
-  endtask
+    endtask
 
-  // Reset in mid-traffic, with a lookup in the first cycle after it ends
-  task automatic reset_under_traffic();
-    stream(100, 0, 5);
-    @(negedge clk);
-    rst_n = 1'b0;
-    m.drop_expectations();
-    repeat (3) drive_idle();
-    drive_lookup(12, FAM_V6, {64'h2001_0DB8_0000_0001, 64'h5});
-    @(negedge clk);
-    rst_n = 1'b1;
-    stream(200, 10, 5);
-  endtask
+    static task automatic drive_lookup(input logic [VRF_W-1:0] vrf, input logic fam,
+                                       input logic [ADDR_W-1:0] dst);
+      intake_t entry;
+      entry = m.random_lookup();
+      entry.vrf_err = 1'b0;
+      entry.req.vrf = vrf;
+      entry.req.fam = fam;
+      entry.req.dst = dst;
+      drive_entry(entry);
+    endtask
+
+    // Directed lookups for the listed lengths and the IPv4 host alias
+    static task automatic directed_lookups();
+      logic [31:0] v4[] = '{
+          32'h0A01_0203,
+          32'h0B00_0001,
+          32'h0A01_0202,
+          32'h0A01_0205,
+          32'hA123_4567,
+          32'h0F00_0000,
+          32'hC000_0001,
+          32'h4000_0001
+      };
+      logic [ADDR_W-1:0] v6[] = '{
+          {64'h0A01_0203_0000_0000, 64'h0},
+          {64'h0B00_0001_0000_0000, 64'h0},
+          {64'h2001_0DB8_0000_0001, 64'h5},
+          {64'h2001_0DB8_0000_0001, 64'h6},
+          {64'h2001_0DB8_0000_0002, 64'h0},
+          {64'h2A00_0000_0000_0000, 64'h0},
+          {64'h2F00_0000_0000_0000, 64'h0},
+          {64'h9000_0000_0000_0000, 64'h0}
+      };
+      foreach (v4[i]) drive_lookup(12, FAM_V4, {v4[i], 96'b0});
+      foreach (v6[i]) drive_lookup(12, FAM_V6, v6[i]);
+      drive_lookup(2, FAM_V4, {32'h1234_5678, 96'b0});
+      drive_lookup(2, FAM_V6, {64'hFEDC_BA98_7654_3210, 64'h1});
+    endtask
+
+    static task automatic stream(input int count, input int idle_percent, input int walk_percent);
+      for (int i = 0; i < count; i++) begin
+        int pick = $urandom_range(0, 99);
+        if (pick < idle_percent) begin
+          drive_idle();
+          if ($urandom_range(0, 1) == 0) m.queue_scratch_access();
+        end else if (pick < idle_percent + walk_percent && cycle > last_walk_cycle + PIPE_DEPTH) begin
+          // brl_lpm_upd keeps one walk in flight
+          last_walk_cycle = cycle;
+          drive_entry(m.random_walk());
+        end else begin
+          drive_entry(m.random_lookup());
+        end
+        if ($urandom_range(0, 3) == 0) m.queue_scratch_access();
+      end
+    endtask
+
+    // Reset in mid-traffic, with a lookup in the first cycle after it ends
+    static task automatic reset_under_traffic();
+      stream(100, 0, 5);
+      @(negedge clk);
+      rst_n = 1'b0;
+      m.drop_expectations();
+      repeat (3) drive_idle();
+      drive_lookup(12, FAM_V6, {64'h2001_0DB8_0000_0001, 64'h5});
+      @(negedge clk);
+      rst_n = 1'b1;
+      stream(200, 10, 5);
+    endtask
+
+  endclass
+  /* verilator lint_on DECLFILENAME */
 
   // Output monitor
   initial begin : monitor
@@ -370,16 +378,16 @@ module tb_pipe;
     rst_n = 1'b1;
 
     m.clear_tables();
-    drain();
+    test_program::drain();
 
     for (int round = 0; round < TABLE_COUNT; round++) begin
       m.new_table(round);
-      drain();
-      directed_lookups();
-      stream(LOOKUP_COUNT, 0, 5);
-      stream(LOOKUP_COUNT, 20, 5);
-      if (round == 1) reset_under_traffic();
-      drain();
+      test_program::drain();
+      test_program::directed_lookups();
+      test_program::stream(LOOKUP_COUNT, 0, 5);
+      test_program::stream(LOOKUP_COUNT, 20, 5);
+      if (round == 1) test_program::reset_under_traffic();
+      test_program::drain();
       m.check_leftovers();
     end
 
