@@ -14,6 +14,9 @@ YOSYS ?= yosys
 SIM_FLAGS := --assert -Wall -Wno-fatal --x-assign unique --x-initial unique -O2 \
 	--output-split 20000 --output-split-cfuncs 2000
 
+# make test COVERAGE=1 adds these, and make coverage COVERAGE_FROM=build/<build> merges that run
+COVERAGE_FLAGS := --coverage-line --coverage-user
+
 # Top-level tests run by make test, and those outside CI
 TOP_TESTS ?= $(shell cat dv/tests/ci_tests.txt 2>/dev/null)
 UNIT_TESTS ?= $(shell cat dv/unit/ci_units.txt 2>/dev/null)
@@ -35,15 +38,19 @@ lint:
 	done
 
 test:
-	@BUILD=$(BUILD) SEED=$(SEED) JOBS=$(JOBS) SIM_FLAGS="$(SIM_FLAGS)" \
+	@BUILD=$(BUILD) SEED=$(SEED) JOBS=$(JOBS) SIM_FLAGS="$(SIM_FLAGS)$(if $(COVERAGE), $(COVERAGE_FLAGS))" \
 	  UNIT_TESTS="$(UNIT_TESTS)" TOP_TESTS="$(TOP_TESTS)" dv/scripts/run_tests.sh
 
-# Both builds at once, each with half the jobs; the count lines close the output
+# Both builds at once, each with half the jobs; the count lines close the output.
+# COVERAGE_BUILD names the build that is compiled with coverage.
+COVERAGE_BUILD ?=
+
 test-builds:
 	@mkdir -p build; pids=""; \
 	for b in $(BUILDS); do \
+	  coverage=""; [ "$$b" = "$(COVERAGE_BUILD)" ] && coverage=1; \
 	  $(MAKE) --no-print-directory test BUILD=$$b SEED=$(SEED) JOBS=$$(( ($(JOBS) + 1) / 2 )) \
-	    >build/test-$$b.log 2>&1 & pids="$$pids $$!"; \
+	    COVERAGE=$$coverage >build/test-$$b.log 2>&1 & pids="$$pids $$!"; \
 	done; \
 	status=0; for pid in $$pids; do wait $$pid || status=1; done; \
 	for b in $(BUILDS); do grep -v "^test-" build/test-$$b.log; done; \
@@ -140,8 +147,9 @@ gates:
 
 # Line, branch and cover-point coverage of the CI tests
 coverage:
-	@SEED=$(SEED) JOBS=$(JOBS) SIM_FLAGS="$(SIM_FLAGS)" UNIT_TESTS="$(UNIT_TESTS)" \
-	  TOP_TESTS="$(TOP_TESTS)" dv/scripts/coverage.sh
+	@SEED=$(SEED) JOBS=$(JOBS) SIM_FLAGS="$(SIM_FLAGS)" COVERAGE_FLAGS="$(COVERAGE_FLAGS)" \
+	  COVERAGE_FROM="$(COVERAGE_FROM)" UNIT_TESTS="$(UNIT_TESTS)" TOP_TESTS="$(TOP_TESTS)" \
+	  dv/scripts/coverage.sh
 
 clean:
 	rm -rf build

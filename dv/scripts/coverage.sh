@@ -8,21 +8,37 @@ out=${OUT_DIR:-build/coverage}
 unit_tests=${UNIT_TESTS-$(cat dv/unit/ci_units.txt)}
 top_tests=${TOP_TESTS-$(cat dv/tests/ci_tests.txt)}
 
-# Tests with coverage
-rm -rf "$out/logs"
-BUILD=small OUT_DIR=$out SIM_FLAGS="${SIM_FLAGS:-} --coverage-line --coverage-user" \
-  UNIT_TESTS="$unit_tests" TOP_TESTS="$top_tests" dv/scripts/run_tests.sh
-tests_status=$?
+# Tests with coverage, or the data of a make test BUILD=small COVERAGE=1 run of the same tests
+if [ -n "${COVERAGE_FROM:-}" ]; then
+  out=$COVERAGE_FROM
+  tests_status=0
+  for name in $(printf 'unit_%s ' $unit_tests) $top_tests; do
+    log=$out/logs/$name.log
+    if ! grep -q "^TEST PASSED" "$log" 2>/dev/null || grep -q "^TEST FAILED" "$log"; then
+      grep -qE "^small[[:space:]]+$name([[:space:]]|$)" dv/tests/known_issues.txt || tests_status=1
+    fi
+  done
+else
+  rm -rf "$out/logs"
+  BUILD=small OUT_DIR=$out SIM_FLAGS="${SIM_FLAGS:-} ${COVERAGE_FLAGS:---coverage-line --coverage-user}" \
+    UNIT_TESTS="$unit_tests" TOP_TESTS="$top_tests" dv/scripts/run_tests.sh
+  tests_status=$?
+fi
 
 # Merge
 data=()
 missing=0
 for name in $(printf 'unit_%s ' $unit_tests) $top_tests; do
-  if [ -s "$out/logs/$name.dat" ]; then
-    data+=("$out/logs/$name.dat")
-  else
+  binary=$out/tb/Vbrl_tb
+  [ "${name#unit_}" != "$name" ] && binary=$out/unit/${name#unit_}/Vtb_${name#unit_}
+  if [ ! -s "$out/logs/$name.dat" ]; then
     echo "coverage: $name wrote no coverage data"
     missing=1
+  elif [ ! "$out/logs/$name.dat" -nt "$binary" ]; then
+    echo "coverage: the data of $name is older than its build"
+    missing=1
+  else
+    data+=("$out/logs/$name.dat")
   fi
 done
 if [ ${#data[@]} -eq 0 ] || ! verilator_coverage --write "$out/merged.dat" "${data[@]}"; then

@@ -70,7 +70,9 @@ wait
 run_one() {
   local bin=$1 log=$2 start=$SECONDS
   shift 2
-  # A build with coverage writes its data next to the log
+  # A build with coverage writes its data next to the log. Old data goes first, so that
+  # make coverage never merges a file from an earlier run.
+  rm -f "${log%.log}.dat"
   timeout "${RUN_TIMEOUT:-900}" "$bin" $PLUSARGS "+verilator+coverage+file+${log%.log}.dat" "$@" \
     >"$log" 2>&1
   echo $((SECONDS - start)) >"${log%.log}.seconds"
