@@ -582,6 +582,13 @@ exclude the whole function. The constant functions that build the hash
 matrices and pick the macro shapes are excluded this way, because they run
 only at elaboration.
 
+CI does not build the small tests twice. ``make test-builds
+COVERAGE_BUILD=small`` compiles the small build's tests with the coverage
+flags, and ``make coverage COVERAGE_FROM=build/small`` merges the data of that
+run. In this form the target also fails when a test of that run neither passed
+nor is listed as a known issue, or when a data file is older than its test
+binary.
+
 The cover points are the named ``cover property`` statements of the checkers
 in ``dv/sva``. The script prints every one of them with its hit count. A cover
 point missing from the table below, a row without its cover property and an
