@@ -57,11 +57,13 @@ make perf                       # long tests: full-size figures, capacity and al
 ```
 
 CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test-builds
-SEED=11` (the tests of both builds), `make coverage`, `make formal` (beside the
-test builds) and `make mutants`. Every test prints `TEST PASSED` or `TEST
-FAILED`, and each build's run closes with a count line. A test listed in
-`dv/tests/known_issues.txt` may fail without failing the run. None is listed
-now.
+SEED=11 COVERAGE_BUILD=small` (the tests of both builds, the small build's
+compiled with coverage), `make coverage COVERAGE_FROM=build/small` (which merges
+the data of that run instead of building the tests again), `make formal` (beside
+the test builds) and `make mutants`, and prints the wall time of each step.
+Every test prints `TEST PASSED` or `TEST FAILED`, and each build's run closes
+with a count line. A test listed in `dv/tests/known_issues.txt` may fail
+without failing the run. None is listed now.
 
 ## Measured results
 
@@ -86,7 +88,7 @@ them. Cells and slack come from the synthesis reports, before placement.
 | Cells, large build | none | 407,038 cells and 1,548 SRAM macros (brl_acl_probe 173,596, brl_lpm_pipe 101,007, brl_acl_upd 83,857, brl_lpm_upd 24,011, brl_alloc 13,463, brl_cmd 7,188, brl_key 3,788, glue 128) | `make synth BUILD=large` |
 | Line and branch coverage | 90% each | 97.5% of lines (2,345 of 2,406) and 98.3% of branches (704 of 716); 55 of 55 cover points hit | `make coverage` |
 | Simulation speed, large build, 90% lookups | 20,000 clocks per second | 9,863 clocks per second (`route_random`); small build 15,385 | `make test` (each test prints it) |
-| CI wall-clock time | about 30 minutes | 34 minutes for all six targets, on an 8-core machine that was also running long layout, synthesis and simulation jobs | `.ci/run` |
+| CI wall-clock time | about 30 minutes | not met, the last run stopped at `make formal` after 40 minutes on a machine loaded by other jobs (known issues) | `.ci/run` |
 
 Cells per unit from `make synth BUILD=small`, against the budgets of the
 architecture: brl_acl_probe 51,101 (50K), brl_acl_upd 51,028 (40K),
@@ -148,11 +150,32 @@ known after reset, and 13 commands and 26 lookups match the model.
   in `route_random`, half the target of 20,000. The design's own evaluation
   dominates the profile, above all the probe's care masks, which are worked
   out again for every candidate in every clock.
-- CI took 34 minutes, above the aim of about half an hour, on a machine
-  that was running other jobs as well. The unit testbenches' compiles set the
-  time (brl_alloc 826 s, brl_lpm_upd 703 s and brl_acl_upd 591 s, one make
-  job each), because their test programs are still inlined into every call
-  site as the top-level one was before it moved to class methods.
+- The last `.ci/run`, on a clean clone of these sources, did not pass. It
+  stopped after 2,424 s because the two ACL move tasks of `make formal` reached
+  their 900 s limit while they ran beside the test builds. The 8-core machine
+  had a load average of 20 to 39 from other jobs through the whole run. In that
+  run `make test-builds` took 2,381 s and passed 38 of 38 tests, and `make
+  coverage` merged their data in 1 s with the figures above. Run alone
+  afterwards on the same clone, `make formal FORMAL_PROOFS=brl_acl_move` passed
+  both tasks (268 s and 173 s) and `make mutants` took 815 s with the result
+  above.
+  The top-level testbench's compile now sets the test time (1,629 s for the
+  large build and 1,919 s for the small one with coverage, under that load).
+  `make test-builds SEED=11 JOBS=4` without coverage took 1,285 s at a load
+  average of 21 to 37. The unit testbenches compile in 34 to 165 s each since
+  their test programs became class methods, measured with `make test
+  BUILD=small SEED=11 JOBS=2` on two unit tests at a time at a load average of
+  15 to 23:
+
+  | Unit test | Build before | Build after | Run before | Run after |
+  |---|---|---|---|---|
+  | unit_alloc | 600 s | 59 s | 9 s | 7 s |
+  | unit_lpm_upd | 469 s | 108 s | 6 s | 6 s |
+  | unit_acl_upd | 277 s | 165 s | 7 s | 9 s |
+  | unit_probe | 169 s | 124 s | 3 s | 4 s |
+  | unit_keyarb | 156 s | 73 s | 6 s | 4 s |
+  | unit_pipe | 149 s | 101 s | 2 s | 2 s |
+  | unit_cmd | 131 s | 34 s | 0 s | 0 s |
 - `route_churn` (small build, `make perf`) passes but never holds the table
   near 90% of the result bank, because its /21 to /24 mix fills node bank L5
   first. The first table full came at 5,452 of 32,768 result slots (16.6%),
