@@ -46,7 +46,7 @@ build() {
   rm -rf "$dir" "$dir.ok" "$dir.failed" "$dir.seconds"
   mkdir -p "$dir"
   if verilator $SIM_FLAGS $DEFINES --main --exe --timing --top-module "$top" --Mdir "$dir" \
-      -o "V$top" "$@" >"$dir.build.log" 2>&1 &&
+      -o "V$top" "$@" >"$dir.build.log" 2>&1 && share_runtime "$dir" "V$top" &&
     make -C "$dir" -f "V$top.mk" -j "$jobs" OPT_FAST="${OPT_FAST:--O2}" \
       OPT_SLOW="${OPT_SLOW:--O1}" OPT_GLOBAL="${OPT_GLOBAL:--O2}" "V$top" >>"$dir.build.log" 2>&1; then
     touch "$dir.ok"
@@ -56,14 +56,49 @@ build() {
   touch "$dir.failed"
 }
 
+# The Verilator runtime objects depend only on the compile flags. They are compiled once
+# per run, and a build copies in each object whose compile command is the same. The copy
+# must be newer than the build's own makefile, or make compiles the object again.
+runtime=$OUT/unit/runtime
+
+runtime_commands() {
+  make -s -n -B --no-print-directory -C "$1" -f "$2.mk" OPT_GLOBAL="${OPT_GLOBAL:--O2}" \
+    $(sed -n 's/^  \(verilated[a-z_]*\) \\$/\1.o/p' "$1/$2_classes.mk") 2>/dev/null
+}
+
+share_runtime() {
+  local command object
+  [ -f "$runtime.ok" ] || return 0
+  while read -r command; do
+    object=$(sed -n 's/.* -c -o \(verilated[a-z_]*\.o\) .*/\1/p' <<<"$command")
+    if [ -n "$object" ] && grep -qxF -- "$command" "$runtime.commands"; then
+      cp "$runtime/$object" "$runtime/${object%.o}.d" "$1"/
+    fi
+  done < <(runtime_commands "$1" "$2")
+  return 0
+}
+
 # Builds, all at once. The unit testbenches are small, so each compiles on one job
-# beside the top-level testbench.
-for unit in ${UNIT_TESTS:-}; do
-  build "$OUT/unit/$unit" "tb_$unit" 1 -f "dv/unit/$unit/$unit.f" &
-done
+# beside the top-level testbench, after the runtime objects.
+rm -rf "$runtime" "$runtime.ok" "$runtime.commands"
 if [ -n "${TOP_TESTS:-}" ]; then
   build "$OUT/tb" brl_tb "${JOBS:-4}" -f "$RTL_F" dv/sva/*.sv -f dv/tb/brl_tb.f &
 fi
+read -r first _ <<<"${UNIT_TESTS:-}"
+if [ -n "$first" ]; then
+  mkdir -p "$runtime"
+  if verilator $SIM_FLAGS $DEFINES --main --exe --timing --top-module "tb_$first" \
+      --Mdir "$runtime" -o "Vtb_$first" -f "dv/unit/$first/$first.f" >"$runtime.log" 2>&1 &&
+    runtime_commands "$runtime" "Vtb_$first" >"$runtime.commands" &&
+    make -C "$runtime" -f "Vtb_$first.mk" -j 3 OPT_GLOBAL="${OPT_GLOBAL:--O2}" \
+      $(sed -n 's/^  \(verilated[a-z_]*\) \\$/\1.o/p' "$runtime/Vtb_${first}_classes.mk") \
+      >>"$runtime.log" 2>&1; then
+    touch "$runtime.ok"
+  fi
+fi
+for unit in ${UNIT_TESTS:-}; do
+  build "$OUT/unit/$unit" "tb_$unit" 1 -f "dv/unit/$unit/$unit.f" &
+done
 wait
 
 # Runs, several at once
