@@ -176,6 +176,10 @@ known after reset, and 13 commands and 26 lookups match the model.
   | unit_keyarb | 156 s | 73 s | 6 s | 4 s |
   | unit_pipe | 149 s | 101 s | 2 s | 2 s |
   | unit_cmd | 131 s | 34 s | 0 s | 0 s |
+
+  Since then the runner compiles the Verilator runtime objects once per run
+  instead of once per build, which took unit_cmd from 34 s to 18 s. The
+  CI and `make test-builds` times above were measured before that change.
 - `route_churn` (small build, `make perf`) passes but never holds the table
   near 90% of the result bank, because its /21 to /24 mix fills node bank L5
   first. The first table full came at 5,452 of 32,768 result slots (16.6%),
