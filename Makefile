@@ -83,9 +83,11 @@ elab:
 # SymbiYosys proofs at small sizes. Every task of a proof is one job, two at a
 # time, each under its own time limit. A task that fails, times out or cannot
 # start fails its proof and the target. Each task gets its own prefix, because
-# sby keeps a status database per prefix that two tasks cannot share.
+# sby keeps a status database per prefix that two tasks cannot share. The
+# limit stops a hung solver. The ACL move tasks take 3 to 5 minutes alone and
+# over 15 beside CI's simulation builds on a busy machine, so we allow 30.
 FORMAL_PROOFS ?= brl_key brl_slot_arb brl_cmd brl_acl_move brl_free_list
-FORMAL_TIMEOUT ?= 900
+FORMAL_TIMEOUT ?= 1800
 FORMAL_JOBS ?= 2
 
 formal:

@@ -802,7 +802,7 @@ Formal proofs
 
 ``make formal`` runs every task of the SymbiYosys harnesses in ``dv/formal`` as
 a job of its own, two at a time (``FORMAL_JOBS``), each within
-``FORMAL_TIMEOUT`` (900 s). It prints one line per task and fails when any task
+``FORMAL_TIMEOUT`` (1,800 s). It prints one line per task and fails when any task
 fails, stays undecided, times out or cannot start. On a shared machine running
 other builds, ``make formal`` took 11 to 18 minutes in two full runs, and its
 longest task (the bounded check of ``brl_acl_move``) 362 to 512 s.
