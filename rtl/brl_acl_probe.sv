@@ -63,21 +63,21 @@ module brl_acl_probe
 
   // Thermometer of a prefix length, most significant bit first. The length is
   // split into a 16-bit block and an offset inside it, so that every mask bit
-  // costs one AND-OR gate instead of its own 8-bit compare.
+  // costs one AND-OR gate instead of its own 8-bit compare. We fill whole
+  // 16-bit blocks rather than single bits because the gates are the same and
+  // the simulator then works on words.
   function automatic logic [ADDR_W-1:0] prefix_care128(input logic [7:0] length);
-    logic [7:0] block_below;
-    logic [7:0] block_at;
-    logic [15:0] offset_below;
+    logic [15:0] offset_care;
+    logic block_below;
+    logic block_at;
     logic [ADDR_W-1:0] care;
-    for (int block = 0; block < 8; block++) begin
-      block_below[block] = 4'(block) < length[7:4] || length[7];
-      block_at[block] = 4'(block) == length[7:4];
-    end
     for (int offset = 0; offset < 16; offset++) begin
-      offset_below[offset] = 4'(offset) < length[3:0];
+      offset_care[15-offset] = 4'(offset) < length[3:0];
     end
-    for (int i = 0; i < ADDR_W; i++) begin
-      care[ADDR_W-1-i] = block_below[i/16] | (block_at[i/16] & offset_below[i%16]);
+    for (int block = 0; block < 8; block++) begin
+      block_below = 4'(block) < length[7:4] || length[7];
+      block_at = 4'(block) == length[7:4];
+      care[ADDR_W-1-16*block-:16] = {16{block_below}} | ({16{block_at}} & offset_care);
     end
     return care;
   endfunction
