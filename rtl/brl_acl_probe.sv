@@ -204,6 +204,7 @@ module brl_acl_probe
     acl_key_t care;
     acl_key_t masked_key_s0;
     acl_key_t masked_key_s2;
+    acl_entry_t [TUPLE_OPTIONS-1:0] candidates_s2;
 
     // The mask is not pipelined. The update engine changes a tuple's mask only
     // while the tuple holds no entry in either version, and then no lookup in
@@ -244,24 +245,17 @@ module brl_acl_probe
     // one clock after the bank access, so a moved rule stays visible only
     // because the engine clears the old copy no earlier than the clock in which
     // it performs the new one.
+    assign candidates_s2 = {aclupd_probe_stash[tuple], probe_aclupd_rdata[tuple]};
+
     for (genvar option = 0; option < TUPLE_OPTIONS; option++) begin : g_option
-      acl_entry_t candidate_s2;
-
-      // Bucket entries first, then the stash
-      if (option < BUCKET_OPTIONS) begin : g_bucket
-        assign candidate_s2 = probe_aclupd_rdata[tuple][option/ACL_ENTRIES][option%ACL_ENTRIES];
-      end else begin : g_stash
-        assign candidate_s2 = aclupd_probe_stash[tuple][option-BUCKET_OPTIONS];
-      end
-
-      assign entry_key_equal_s2[tuple][option] = candidate_s2.key == masked_key_s2;
-      assign entry_live_s2[tuple][option] = candidate_s2.live;
+      assign entry_key_equal_s2[tuple][option] = candidates_s2[option].key == masked_key_s2;
+      assign entry_live_s2[tuple][option] = candidates_s2[option].live;
       assign entry_match_s2[tuple][option].hit = probe_valid_s2
           & entry_live_s2[tuple][option][version_s2] & entry_key_equal_s2[tuple][option];
       assign entry_match_s2[tuple][option].body = '{
-              prio: candidate_s2.prio,
-              rule: candidate_s2.rule,
-              action: candidate_s2.action
+              prio: candidates_s2[option].prio,
+              rule: candidates_s2[option].rule,
+              action: candidates_s2[option].action
           };
     end
 
