@@ -10,9 +10,11 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 
-# Verilator options shared by every simulation build; run_tests.sh compiles the C++
+# Verilator options shared by every simulation build; run_tests.sh compiles the C++.
+# Loops of up to 256 passes are unrolled, so that the package's 128-bit prefix
+# masks become constant compares rather than a loop run in every clock.
 SIM_FLAGS := --assert -Wall -Wno-fatal --x-assign unique --x-initial unique -O2 \
-	--output-split 20000 --output-split-cfuncs 2000
+	--unroll-count 256 --output-split 20000 --output-split-cfuncs 2000
 
 # Top-level tests run by make test, and those outside CI
 TOP_TESTS ?= $(shell cat dv/tests/ci_tests.txt 2>/dev/null)
