@@ -85,7 +85,7 @@ them. Cells and slack come from the synthesis reports, before placement.
 | Setup slack at 400 MHz, slow corner | no negative slack | +701 ps on clocked paths; see known issues for the reset | `make synth BUILD=small` |
 | Cells, large build | none | 407,038 cells and 1,548 SRAM macros (brl_acl_probe 173,596, brl_lpm_pipe 101,007, brl_acl_upd 83,857, brl_lpm_upd 24,011, brl_alloc 13,463, brl_cmd 7,188, brl_key 3,788, glue 128) | `make synth BUILD=large` |
 | Line and branch coverage | 90% each | 97.5% of lines (2,345 of 2,406) and 98.3% of branches (704 of 716); 55 of 55 cover points hit | `make coverage` |
-| Simulation speed, large build, 90% lookups | 20,000 clocks per second | 25,028 clocks per second (`route_random`); small build 40,113 | `make test` (each test prints it) |
+| Simulation speed, large build, 90% lookups | 20,000 clocks per second | 15,979 to 25,028 clocks per second over four runs (`route_random`), so not reliably met; small build 40,113 | `make test` (each test prints it) |
 | CI wall-clock time | about 30 minutes | 34 minutes for all six targets, on an 8-core machine that was also running long layout, synthesis and simulation jobs | `.ci/run` |
 
 Cells per unit from `make synth BUILD=small`, against the budgets of the
@@ -144,15 +144,15 @@ known after reset, and 13 commands and 26 lookups match the model.
   (with its 20 ps margin) reaches the flow's buffer limit, in brl_cmd on the
   paths from its input ports into its command queues. The other four units
   have not been laid out.
-- The simulation speed depends on the load of the shared machine. The
-  figures above were taken at a load average of about 13 on 8 cores, with the
-  sources from before the care-mask change running beside them at 13,124
-  (large) and 26,351 (small) clocks per second. At a load average of about 19
-  the large build ran at 18,276, below the target of 20,000, against 10,713
-  for the earlier sources. Under callgrind, which does not depend on the
-  load, a 100-command `route_random` on the large build executes 4.44 billion
-  instructions against 9.03 billion before. In a profile of the large build
-  the bound checkers take about as much time as the design itself.
+- The large build's `route_random` does not reliably reach 20,000 clocks
+  per second. Four runs of the current sources on the shared 8-core machine
+  gave 15,979, 18,188, 18,276 and 25,028, and the sources from before the
+  care-mask change, run beside them, gave 1.7 to 1.9 times less each time.
+  The small build figure (40,113) was taken beside 26,351 for the earlier
+  sources. Under callgrind, which does not depend on the load, a 100-command
+  `route_random` on the large build executes 4.44 billion instructions
+  against 9.03 billion before. In a profile of the large build the bound
+  checkers take about as much time as the design itself.
 - CI took 34 minutes, above the aim of about half an hour, on a machine
   that was running other jobs as well. The unit testbenches' compiles set the
   time (brl_alloc 826 s, brl_lpm_upd 703 s and brl_acl_upd 591 s, one make
