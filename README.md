@@ -146,8 +146,8 @@ known after reset, and 13 commands and 26 lookups match the model.
   have not been laid out.
 - The large build's `route_random` does not reliably reach 20,000 clocks
   per second. Four runs of the current sources on the shared 8-core machine
-  gave 15,979, 18,188, 18,276 and 25,028, and the sources from before the
-  care-mask change, run beside them, gave 1.7 to 1.9 times less each time.
+  gave 15,979, 18,188, 18,276 and 25,028. In three of them the sources from
+  before the care-mask change ran beside them, 1.7 to 1.9 times slower.
   The small build figure (40,113) was taken beside 26,351 for the earlier
   sources. Under callgrind, which does not depend on the load, a 100-command
   `route_random` on the large build executes 4.44 billion instructions
