@@ -5,7 +5,9 @@ The architecture was reviewed before design work by reviewers who had only the
 requirements and the architecture, a second time later from the plan and the
 requirements alone, and a third time after the allocator, the ACL compare
 timing, the cleanup list and the cell budgets changed. They worked concrete cases through the plan and
-reported the faults they could show. The table keeps each fault, how the design
+reported the faults they could show. Rows 16 and 17 were found later, by the
+first full-size run of ``perf_route_mix`` and while building the ACL move
+proof. The table keeps each fault, how the design
 answers it, and the test or run that covers it. Test names are top-level tests
 (``make test``, selected by ``+TEST=``), unit testbenches (``unit_<name>``) or
 make targets.
@@ -162,3 +164,26 @@ make targets.
      - The live bit of the lookup's version is ANDed into each match in the
        compare clock.
      - ``acl_basic`` (lookups between stage and commit), ``unit_probe``
+   * - 16
+     - The first level profile of the large build gave level 10 only 16,384
+       words, while every IPv6 prefix longer than /44 needs its own level-10
+       node in a random table. ``perf_route_mix`` answered table full from
+       about 98,000 of its 100,000 prefixes with 416K node words free, and
+       level 11 could not hold 64K lone /48s beside its delete reserve.
+     - high
+     - The split was sized again from node counts of the full-size test
+       tables, with about twice the largest need at each busy level and
+       131,072 words at level 11. The node pointer follows the deepest bank
+       (17 bits in the large build).
+     - ``level_profile`` (``make test``, both builds), ``perf_route_mix``,
+       ``cap_routes`` and ``cap_v6_48`` on the large build (``make perf``)
+   * - 17
+     - Way 1 of the ACL hash, a CRC-16 cut to the index width, gave the same
+       index change for destination-port bits 1 to 7 and several other key
+       bits, so rules that differ only in those bits shared a way-1 bucket
+       and the cuckoo lost capacity. The host hash had the same fault.
+     - medium
+     - Each index is the folded key modulo a primitive polynomial of the
+       index width, with a different polynomial per way.
+     - ``hash_columns`` (``make test``), ``acl_fill``, ``cap_acl`` and
+       ``cap_host`` on the large build (``make perf``)
