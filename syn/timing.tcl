@@ -4,6 +4,16 @@ source $::env(SCRIPTS_DIR)/load.tcl
 set stage [expr {[info exists ::env(BRL_STAGE)] ? $::env(BRL_STAGE) : "1_synth"}]
 load_design $stage.odb $stage.sdc
 
+# After layout the figures come from the extracted wires. Without them the
+# timer sees pin loads only, which read 13 ps short on brl_key's hold.
+if { $stage == "6_final" } {
+  set spef $::env(RESULTS_DIR)/6_final.spef
+  if { ![file exists $spef] } {
+    error "timing: $spef is missing"
+  }
+  read_spef $spef
+}
+
 # Resets are unbuffered until placement, so synthesis times data pins and outputs only.
 # The SRAM macros are not registers to the timer, so their inputs are added by name.
 if { $stage == "1_synth" } {
