@@ -549,21 +549,47 @@ it adds about 80 um of wire to every port. ``brl_slot_arb`` has only the
 valids and grants as ports, because the access words go from the engines
 straight to the banks.
 
-Every port has a maximum and a minimum delay against the 400 MHz clock. An
-input arrives at most 1,000 ps and at least 300 ps after the clock edge, and an
-output must be valid 1,000 ps before the next edge and may change from 0 ps.
-The minimum includes the insertion delay of the clock tree, because every
-input comes from a flop on that tree. The slow corner (WC) sets the setup
-figures and both corners are checked for hold. A unit laid out alone meets
-these budgets on its own, which does not show that two neighbours meet one
-clock together, so paths between units are covered by the timing of the whole
-small build in ``make synth``.
+Every port has a maximum and a minimum delay against the 400 MHz clock. The
+flops on the far side of a port hang off the same chip clock tree as ours, so
+their clock arrives about as late as ours does. We therefore reference the port
+delays to the clock pin of one of the unit's own flops (the first by name,
+macros left out) instead of the clock port. That reference follows the
+insertion delay of the tree at each corner, which a fixed delay from the clock
+port cannot do, because the tree is about twice as slow at WC as at BC.
+Before clock-tree synthesis the clock is ideal and the reference adds nothing.
+
+======================  ========  ==============================================
+Constraint              Value     Reason
+======================  ========  ==============================================
+Clock period            2,500 ps  400 MHz
+Input delay, maximum    1,000 ps  the block's budget at its ports
+Input delay, minimum    40 ps     clock-to-output of a platform flop at BC
+Output delay, maximum   1,000 ps  the block's budget at its ports
+Output delay, minimum   0 ps
+Setup uncertainty       50 ps     jitter and on-chip variation
+Hold uncertainty        20 ps     on-chip variation only
+Hold repair margin      20 ps     routed BC hold can end below the repair's view
+======================  ========  ==============================================
+
+A hold check launches and captures on the same clock edge, so jitter does not
+apply to it, and once the clock is propagated the skew of the tree is in the
+timing. The 20 ps of hold uncertainty covers on-chip variation, because the
+platform has no derate tables. Note that a hold uncertainty of 50 ps makes
+every enabled flop fail hold through its own feedback mux (clock-to-output
+plus one gate is about 50 ps at BC), which is why ``brl_cmd`` ran out of hold
+buffers with it.
+
+The slow corner (WC) sets the setup figures and both corners are checked for
+hold. A unit laid out alone meets these budgets on its own, which does not
+show that two neighbours meet one clock together, so paths between units are
+covered by the timing of the whole small build in ``make synth``.
 
 A unit passes when every net is routed, the router reports no DRC violation
 and no setup or hold slack is negative at either corner. ``syn/signoff.sh``
 prints one line per unit from the flow's reports (cells, macros, area, worst
 setup and hold slack at WC and BC, DRC count) and fails a unit with a missing
-report or figure.
+report or figure. The slack figures come from the extracted wires of the
+routed design (``6_final.spef``).
 
 Test plan
 ---------
