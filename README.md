@@ -110,15 +110,17 @@ each on a copy of `rtl/` against its own unit test: 27 killed, one proved equiva
 `doc/mutants.rst`.
 
 `make pnr BUILD=small` lays out each unit alone (ASAP7, 400 MHz, both
-corners). Slack is in ps.
+corners) and prints this table from `syn/signoff.sh`. Slack is in ps, taken
+from the extracted wires of the routed unit, and area is that of the cells
+and macros.
 
-| Unit | Cells | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Result |
-|---|---|---|---|---|---|---|---|---|
-| brl_slot_arb | 247 | 0 | +290.4 | +93.4 | +375.1 | +17.4 | 0 | pass |
-| brl_key | 6,002 | 1 | +227.2 | +80.3 | +340.7 | -11.3 | 0 | fails hold at BC |
-| brl_cmd | | | | | | | | hold repair stopped at the flow's buffer limit (1,835 hold buffers) after clock-tree synthesis |
-| brl_alloc | | 9 | | | | | | hold repair stopped at the flow's buffer limit after clock-tree synthesis |
-| brl_lpm_upd, brl_lpm_pipe, brl_acl_upd, brl_acl_probe | | | | | | | | not laid out yet |
+| Unit | Cells | Macros | Area (um²) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Result |
+|---|---|---|---|---|---|---|---|---|---|
+| brl_key | 4,986 | 1 | 3,442 | +125.6 | +15.5 | +260.5 | +2.7 | 0 | pass |
+| brl_cmd | | | | | | | | | not finished |
+| brl_alloc | | | | | | | | | not finished |
+| brl_slot_arb | | | | | | | | | not finished |
+| brl_lpm_upd, brl_lpm_pipe, brl_acl_probe, brl_acl_upd | | | | | | | | | not laid out |
 
 The gate-level check (`make gates`) passes on the netlist of `make synth
 BUILD=small`: started from unknown values in Icarus, every control output is
@@ -137,13 +139,10 @@ known after reset, and 13 commands and 26 lookups match the model.
   tree is buffered only in layout, and the whole small build is not laid out.
 - The whole small build is not placed and routed. At 176,844 cells it would
   need about 53 GB where the machine has 23 GB, so `make pnr BUILD=small` lays
-  out each unit alone (table above). Only brl_slot_arb passes. brl_key misses
-  hold at the fast corner by 11.3 ps, from a flop of the result FIFO to the
-  address of its SRAM macro, whose clock comes off another branch of the tree.
-  brl_cmd and brl_alloc stop in clock-tree synthesis, where the hold repair
-  (with its 20 ps margin) reaches the flow's buffer limit, in brl_cmd on the
-  paths from its input ports into its command queues. The other four units
-  have not been laid out.
+  out each unit alone (table above). brl_key passes. brl_cmd, brl_alloc and
+  brl_slot_arb are running under the current constraints and have no figures
+  yet. brl_lpm_upd, brl_lpm_pipe, brl_acl_probe and brl_acl_upd have not been
+  laid out.
 - The large build's top-level testbench runs at about 9,900 clocks per second
   in `route_random`, half the target of 20,000. The design's own evaluation
   dominates the profile, above all the probe's care masks, which are worked
