@@ -117,7 +117,7 @@ and macros.
 | Unit | Cells | Macros | Area (um²) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Result |
 |---|---|---|---|---|---|---|---|---|---|
 | brl_key | 4,986 | 1 | 3,442 | +125.6 | +15.5 | +260.5 | +2.7 | 0 | pass |
-| brl_cmd | | | | | | | | | not finished |
+| brl_cmd | 8,596 | 0 | 1,221 | +742.7 | +14.4 | +1,110.2 | +19.3 | 0 | pass |
 | brl_alloc | | | | | | | | | not finished |
 | brl_slot_arb | | | | | | | | | not finished |
 | brl_lpm_upd, brl_lpm_pipe, brl_acl_probe, brl_acl_upd | | | | | | | | | not laid out |
@@ -139,7 +139,7 @@ known after reset, and 13 commands and 26 lookups match the model.
   tree is buffered only in layout, and the whole small build is not laid out.
 - The whole small build is not placed and routed. At 176,844 cells it would
   need about 53 GB where the machine has 23 GB, so `make pnr BUILD=small` lays
-  out each unit alone (table above). brl_key passes. brl_cmd, brl_alloc and
+  out each unit alone (table above). brl_key and brl_cmd pass. brl_alloc and
   brl_slot_arb are running under the current constraints and have no figures
   yet. brl_lpm_upd, brl_lpm_pipe, brl_acl_probe and brl_acl_upd have not been
   laid out.
