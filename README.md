@@ -119,7 +119,7 @@ and macros.
 | brl_key | 4,986 | 1 | 3,442 | +125.6 | +15.5 | +260.5 | +2.7 | 0 | pass |
 | brl_cmd | 8,596 | 0 | 1,221 | +742.7 | +14.4 | +1,110.2 | +19.3 | 0 | pass |
 | brl_alloc | | | | | | | | | not finished |
-| brl_slot_arb | | | | | | | | | not finished |
+| brl_slot_arb | 239 | 0 | 20 | +178.8 | +21.8 | +314.2 | +22.9 | 0 | pass |
 | brl_lpm_upd, brl_lpm_pipe, brl_acl_probe, brl_acl_upd | | | | | | | | | not laid out |
 
 The gate-level check (`make gates`) passes on the netlist of `make synth
@@ -139,9 +139,8 @@ known after reset, and 13 commands and 26 lookups match the model.
   tree is buffered only in layout, and the whole small build is not laid out.
 - The whole small build is not placed and routed. At 176,844 cells it would
   need about 53 GB where the machine has 23 GB, so `make pnr BUILD=small` lays
-  out each unit alone (table above). brl_key and brl_cmd pass. brl_alloc and
-  brl_slot_arb are running under the current constraints and have no figures
-  yet. brl_lpm_upd, brl_lpm_pipe, brl_acl_probe and brl_acl_upd have not been
+  out each unit alone (table above). brl_key, brl_cmd and brl_slot_arb pass.
+  brl_alloc is running under the current constraints and has no figures yet. brl_lpm_upd, brl_lpm_pipe, brl_acl_probe and brl_acl_upd have not been
   laid out.
 - The large build's top-level testbench runs at about 9,900 clocks per second
   in `route_random`, half the target of 20,000. The design's own evaluation
