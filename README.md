@@ -116,10 +116,10 @@ and macros.
 
 | Unit | Cells | Macros | Area (um²) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Result |
 |---|---|---|---|---|---|---|---|---|---|
+| brl_slot_arb | 239 | 0 | 20 | +178.8 | +21.8 | +314.2 | +22.9 | 0 | pass |
 | brl_key | 4,986 | 1 | 3,442 | +125.6 | +15.5 | +260.5 | +2.7 | 0 | pass |
 | brl_cmd | 8,596 | 0 | 1,221 | +742.7 | +14.4 | +1,110.2 | +19.3 | 0 | pass |
-| brl_alloc | | | | | | | | | not finished |
-| brl_slot_arb | 239 | 0 | 20 | +178.8 | +21.8 | +314.2 | +22.9 | 0 | pass |
+| brl_alloc | | 9 | | | | | | | routing not finished |
 | brl_lpm_upd, brl_lpm_pipe, brl_acl_probe, brl_acl_upd | | | | | | | | | not laid out |
 
 The gate-level check (`make gates`) passes on the netlist of `make synth
@@ -139,9 +139,20 @@ known after reset, and 13 commands and 26 lookups match the model.
   tree is buffered only in layout, and the whole small build is not laid out.
 - The whole small build is not placed and routed. At 176,844 cells it would
   need about 53 GB where the machine has 23 GB, so `make pnr BUILD=small` lays
-  out each unit alone (table above). brl_key, brl_cmd and brl_slot_arb pass.
-  brl_alloc is running under the current constraints and has no figures yet. brl_lpm_upd, brl_lpm_pipe, brl_acl_probe and brl_acl_upd have not been
-  laid out.
+  out each unit alone (table above). brl_slot_arb, brl_key and brl_cmd pass.
+  brl_lpm_upd, brl_lpm_pipe, brl_acl_probe and brl_acl_upd have not been laid
+  out, because one layout runs at a time on this machine and brl_cmd alone
+  took 69 minutes.
+- brl_alloc got through clock-tree synthesis and global routing, but its
+  detailed routing had not finished, so it has no sign-off figures. Its hold
+  repair after clock-tree synthesis needed 889 buffers, and every failing
+  endpoint before the repair was an input pin of one of its nine macros (the
+  page map `u_map_ram` most of all). Each macro clock comes off its own
+  branch of the tree over a long wire and arrives at BC well after the clock
+  of the flops that feed the macro, which want 50 ps of hold on top. CTS runs
+  with `-delay_buffer_derate 0`, `-distance_between_buffers 40` or
+  single-macro clusters did not shorten that branch, and the flow settings
+  are unchanged.
 - The large build's top-level testbench runs at about 9,900 clocks per second
   in `route_random`, half the target of 20,000. The design's own evaluation
   dominates the profile, above all the probe's care masks, which are worked
