@@ -149,7 +149,7 @@ known after reset, and 13 commands and 26 lookups match the model.
   endpoint before the repair was an input pin of one of its nine macros (the
   page map `u_map_ram` most of all). Each macro clock comes off its own
   branch of the tree over a long wire and arrives at BC well after the clock
-  of the flops that feed the macro, which want 50 ps of hold on top. CTS runs
+  of the flops that feed it, and the macros want 50 ps of hold on top. CTS runs
   with `-delay_buffer_derate 0`, `-distance_between_buffers 40` or
   single-macro clusters did not shorten that branch, and the flow settings
   are unchanged.
