@@ -113,15 +113,17 @@ each on a copy of `rtl/` against its own unit test: 27 killed, one proved equiva
 `doc/mutants.rst`.
 
 `make pnr BUILD=small` lays out each unit alone (ASAP7, 400 MHz, both
-corners). Slack is in ps.
+corners) and prints this table from `syn/signoff.sh`. Slack is in ps, taken
+from the extracted wires of the routed unit, and area is that of the cells
+and macros.
 
-| Unit | Cells | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Result |
-|---|---|---|---|---|---|---|---|---|
-| brl_slot_arb | 247 | 0 | +290.4 | +93.4 | +375.1 | +17.4 | 0 | pass |
-| brl_key | 6,002 | 1 | +227.2 | +80.3 | +340.7 | -11.3 | 0 | fails hold at BC |
-| brl_cmd | | | | | | | | hold repair stopped at the flow's buffer limit (1,835 hold buffers) after clock-tree synthesis |
-| brl_alloc | | 9 | | | | | | hold repair stopped at the flow's buffer limit after clock-tree synthesis |
-| brl_lpm_upd, brl_lpm_pipe, brl_acl_upd, brl_acl_probe | | | | | | | | not laid out yet |
+| Unit | Cells | Macros | Area (um²) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Result |
+|---|---|---|---|---|---|---|---|---|---|
+| brl_slot_arb | 239 | 0 | 20 | +178.8 | +21.8 | +314.2 | +22.9 | 0 | pass |
+| brl_key | 4,986 | 1 | 3,442 | +125.6 | +15.5 | +260.5 | +2.7 | 0 | pass |
+| brl_cmd | 8,596 | 0 | 1,221 | +742.7 | +14.4 | +1,110.2 | +19.3 | 0 | pass |
+| brl_alloc | | 9 | | | | | | | routing not finished |
+| brl_lpm_upd, brl_lpm_pipe, brl_acl_probe, brl_acl_upd | | | | | | | | | not laid out |
 
 The gate-level check (`make gates`) passes on the netlist of `make synth
 BUILD=small`: started from unknown values in Icarus, every control output is
@@ -140,48 +142,29 @@ known after reset, and 13 commands and 26 lookups match the model.
   tree is buffered only in layout, and the whole small build is not laid out.
 - The whole small build is not placed and routed. At 176,844 cells it would
   need about 53 GB where the machine has 23 GB, so `make pnr BUILD=small` lays
-  out each unit alone (table above). Only brl_slot_arb passes. brl_key misses
-  hold at the fast corner by 11.3 ps, from a flop of the result FIFO to the
-  address of its SRAM macro, whose clock comes off another branch of the tree.
-  brl_cmd and brl_alloc stop in clock-tree synthesis, where the hold repair
-  (with its 20 ps margin) reaches the flow's buffer limit, in brl_cmd on the
-  paths from its input ports into its command queues. The other four units
-  have not been laid out.
-- The large build's top-level testbench runs at 13,000 to 17,000 clocks per
-  second in `route_random` on a loaded machine, below the target of 20,000.
-  The design's own evaluation dominates the profile. Under callgrind the
-  probe's per-tuple compare blocks take 56% of the instructions of a short
-  `route_random`, and the checkers, scoreboard and model a few percent each.
-- The last `.ci/run`, on a clean clone of these sources, did not pass. It
-  stopped after 2,424 s because the two ACL move tasks of `make formal` reached
-  their 900 s limit while they ran beside the test builds. The 8-core machine
-  had a load average of 20 to 39 from other jobs through the whole run. In that
-  run `make test-builds` took 2,381 s and passed 38 of 38 tests, and `make
-  coverage` merged their data in 1 s with the figures above. Run alone
-  afterwards on the same clone, `make formal FORMAL_PROOFS=brl_acl_move` passed
-  both tasks (268 s and 173 s) and `make mutants` took 815 s with the result
-  above.
-  The top-level testbench's compile now sets the test time (1,629 s for the
-  large build and 1,919 s for the small one with coverage, under that load).
-  `make test-builds SEED=11 JOBS=4` without coverage took 1,285 s at a load
-  average of 21 to 37. The unit testbenches compile in 34 to 165 s each since
-  their test programs became class methods, measured with `make test
-  BUILD=small SEED=11 JOBS=2` on two unit tests at a time at a load average of
-  15 to 23:
-
-  | Unit test | Build before | Build after | Run before | Run after |
-  |---|---|---|---|---|
-  | unit_alloc | 600 s | 59 s | 9 s | 7 s |
-  | unit_lpm_upd | 469 s | 108 s | 6 s | 6 s |
-  | unit_acl_upd | 277 s | 165 s | 7 s | 9 s |
-  | unit_probe | 169 s | 124 s | 3 s | 4 s |
-  | unit_keyarb | 156 s | 73 s | 6 s | 4 s |
-  | unit_pipe | 149 s | 101 s | 2 s | 2 s |
-  | unit_cmd | 131 s | 34 s | 0 s | 0 s |
-
-  Since then the runner compiles the Verilator runtime objects once per run
-  instead of once per build, which took unit_cmd from 34 s to 18 s. The
-  CI and `make test-builds` times above were measured before that change.
+  out each unit alone (table above). brl_slot_arb, brl_key and brl_cmd pass.
+  brl_lpm_upd, brl_lpm_pipe, brl_acl_probe and brl_acl_upd have not been laid
+  out, because one layout runs at a time on this machine and brl_cmd alone
+  took 69 minutes.
+- brl_alloc got through clock-tree synthesis and global routing, but its
+  detailed routing had not finished, so it has no sign-off figures. Its hold
+  repair after clock-tree synthesis needed 889 buffers, and every failing
+  endpoint before the repair was an input pin of one of its nine macros (the
+  page map `u_map_ram` most of all). Each macro clock comes off its own
+  branch of the tree over a long wire and arrives at BC well after the clock
+  of the flops that feed it, and the macros want 50 ps of hold on top. CTS runs
+  with `-delay_buffer_derate 0`, `-distance_between_buffers 40` or
+  single-macro clusters did not shorten that branch, and the flow settings
+  are unchanged.
+- The large build's top-level testbench runs at about 9,900 clocks per second
+  in `route_random`, half the target of 20,000. The design's own evaluation
+  dominates the profile, above all the probe's care masks, which are worked
+  out again for every candidate in every clock.
+- CI took 34 minutes, above the aim of about half an hour, on a machine
+  that was running other jobs as well. The unit testbenches' compiles set the
+  time (brl_alloc 826 s, brl_lpm_upd 703 s and brl_acl_upd 591 s, one make
+  job each), because their test programs are still inlined into every call
+  site as the top-level one was before it moved to class methods.
 - `route_churn` (small build, `make perf`) passes but never holds the table
   near 90% of the result bank, because its /21 to /24 mix fills node bank L5
   first. The first table full came at 5,452 of 32,768 result slots (16.6%),
