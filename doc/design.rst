@@ -629,7 +629,7 @@ nothing of its neighbours, which it sees only as ports. The large build goes
 through ``make synth BUILD=large`` only.
 
 The whole small build is not placed and routed. ``make synth BUILD=small``
-gives 176,844 cells and 143 SRAM macros on the current RTL, against a budget of
+gives 178,771 cells and 143 SRAM macros on the current RTL, against a budget of
 about 190,000 cells. A flow run here needs about 18 GB for 60,000 cells, so the
 whole build would need about 53 GB (57 GB at the budget), where the machine has
 23 GB. The whole small build is still synthesized and timed by

@@ -69,33 +69,36 @@ without failing the run. None is listed now.
 ## Measured results
 
 The test figures with a target are also checks in the tests that measured
-them. Cells and slack come from the synthesis reports, before placement.
+them. Cells and slack come from the synthesis reports, before placement. The
+three long route runs (`perf_route_mix`, `cap_routes`, `cap_v6_48`) ran on the
+sources of the current level profile, before the hash and simulation-speed
+changes, which touch neither the route engine nor the trie. Every other
+figure is from the current sources.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
 | Lookup latency | at most 48, identical | 37 clocks for every lookup, both builds | `latency_throughput` and every top-level test (`make test`) |
 | Throughput, no updates | 1 result per clock | 3,999 results in 3,999 clocks | `latency_throughput` (`make test`) |
 | Throughput, both engines saturated | at least 31 per 32 clocks | worst 32-clock window 31; 7,964 results in 8,174 clocks (small), 8,172 (large) | `latency_throughput` (`make test`) |
-| Route command at 90% lookups | at most 400 clocks on a 100K-prefix table | not measured yet on the 100K-prefix table (known issues) | `perf_route_mix` (`make perf`, large build) |
+| Route command at 90% lookups | at most 400 clocks on a 100K-prefix table | mean 129.3 clocks per add (106 adds) and 132.3 per delete (94 deletes) on the loaded table of 79,872 IPv4 and 20,128 IPv6 prefixes; 1,000 commands back to back complete 123.8 clocks apart; the load took 127.4 clocks per prefix with no table full | `perf_route_mix` (`make perf`, large build, 33 min) |
 | Route command at 100% lookups | none | mean 382.3 clocks (small), 385.8 (large), 114 commands | `latency_throughput` (`make test`) |
-| ACL insert at 50% load, 90% lookups | at most 200 clocks | mean 35.2 clocks over 1,638 inserts from 45% to 50% load (large, before the hashes changed); 24.6 (small) and 29.5 (large) in the unit test, 26.3 and 27.4 with the earlier CRC-16 hashes | `perf_acl_load` (`make perf`), `unit_acl_upd` (`make test`) |
-| ACL command after a commit | none | accepted 5 clocks after the commit completes, after batches of 16, 200 and 1,000 adds; it completes 422, 4,610 and 23,146 clocks later, behind the cleanup | `perf_acl_load` (`make perf`, large build) |
-| ACL capacity | 16K rules | 16,384 rules over 16 tuples, no table full, every rule matches | `cap_acl` (`make perf`, large build) |
-| Host route capacity | 64K IPv6 /128 | 65,536 host routes, no table full, every one matches, measured with the earlier CRC-16 host hash and not rerun since | `cap_host` (`make perf`, large build) |
-| Route capacity | 256K IPv4 and 64K IPv6 | not measured yet (known issues) | `cap_routes` (`make perf`, large build) |
+| ACL insert at 50% load, 90% lookups | at most 200 clocks | mean 34.7 clocks over 1,638 inserts from 45% to 50% load (large), 95.4 over 204 (small); 24.6 (small) and 29.5 (large) in the unit test | `perf_acl_load` (`make perf`), `unit_acl_upd` (`make test`) |
+| ACL command after a commit | none | accepted 5 clocks after the commit completes, after batches of 16, 200 and 1,000 adds; it completes 407, 4,931 and 22,706 clocks later, behind the cleanup | `perf_acl_load` (`make perf`, large build) |
+| ACL capacity | 16K rules | 16,384 rules over 16 tuples, no table full, every rule matches | `cap_acl` (`make perf`, large build, 39 s) |
+| Host route capacity | 64K IPv6 /128 | 65,536 host routes, no table full, every one matches | `cap_host` (`make perf`, large build, 4 min) |
+| Route capacity | 256K IPv4 and 64K IPv6 | 262,144 IPv4 prefixes of the realistic mix and 65,536 IPv6 /48s, each alone in its level-11 node, added in random order: no table full, all 327,680 match | `cap_routes` (`make perf`, large build, 84 min) |
+| Route capacity, /48s first | 256K IPv4 and 64K IPv6 | 65,536 lone IPv6 /48s, then 262,144 IPv4 prefixes: no table full, every prefix matches | `cap_v6_48` (`make perf`, large build, 98 min) |
 | Rotated fill, small build | no table full | 16,384 /24s in rotation over 1,024 nodes, no table full | `rotated_fill` (`make perf`) |
-| Cells, small build | budget of about 190K in the architecture, per unit below | 176,844 cells and 143 SRAM macros | `make synth BUILD=small` |
-| Setup slack at 400 MHz, slow corner | no negative slack | +701 ps on clocked paths; see known issues for the reset | `make synth BUILD=small` |
-| Cells, large build | none | 407,038 cells and 1,548 SRAM macros (brl_acl_probe 173,596, brl_lpm_pipe 101,007, brl_acl_upd 83,857, brl_lpm_upd 24,011, brl_alloc 13,463, brl_cmd 7,188, brl_key 3,788, glue 128) | `make synth BUILD=large` |
-| Line and branch coverage | 90% each | 97.5% of lines (2,345 of 2,406) and 98.3% of branches (704 of 716); 55 of 55 cover points hit | `make coverage` |
-| Simulation speed, large build, 90% lookups | 20,000 clocks per second | 16,860 clocks per second (`route_random`, best of three runs on a loaded machine); small build 24,136 | `make test` (each test prints it) |
-| CI wall-clock time | about 30 minutes | not met, the last run stopped at `make formal` after 40 minutes on a machine loaded by other jobs (known issues) | `.ci/run` |
+| Route flap, small build | no table full, no lost words | 20,000 add and delete pairs at 83.6 clocks per command, no table full, free words per bank unchanged | `route_flap` (`make perf`) |
+| Cells, small build | budget of about 190K in the architecture, per unit below | 178,771 cells and 143 SRAM macros | `make synth BUILD=small` |
+| Setup slack at 400 MHz, slow corner | no negative slack | +689 ps on clocked paths; see known issues for the reset | `make synth BUILD=small` |
+| Cells, large build | none | 407,787 cells and 1,548 SRAM macros (brl_acl_probe 173,596, brl_lpm_pipe 99,838, brl_acl_upd 83,857, brl_lpm_upd 25,878, brl_alloc 13,514, brl_cmd 7,188, brl_key 3,788, glue 128), with the current level profile and before the hash change | `make synth BUILD=large` |
+| Line and branch coverage | 90% each | 96.9% of lines (2,336 of 2,411) and 98.1% of branches (704 of 718); 55 of 55 cover points hit | `make coverage` |
+| Simulation speed, large build, 90% lookups | 20,000 clocks per second | 20,410 and 28,814 (`route_random` in two CI runs), 21,378 (`route_random` in `make perf`); long tests 22,017 (`cap_acl`), 24,061 (`perf_acl_load`) and 25,964 (`cap_host`) | every test prints it (`make test`, `make perf`) |
+| CI wall-clock time | about 10 minutes | 897 s (15 min) for all six targets on a clean clone with an empty HOME; 862 s in the run before | `.ci/run` |
 
 Cells per unit from `make synth BUILD=small`, against the budgets of the
-architecture: brl_acl_probe 51,101 (50K), brl_acl_upd 51,028 (40K),
-brl_lpm_pipe 30,945 (35K), brl_lpm_upd 22,806 (25K), brl_alloc 9,909 (12K),
-brl_cmd 7,121 (12K), brl_key 3,829 (8K), top-level glue with brl_slot_arb 105
-(8K).
+architecture: brl_acl_probe 52,820 (50K), brl_acl_upd 51,200 (40K), brl_lpm_pipe 31,471 (35K), brl_lpm_upd 22,183 (25K), brl_alloc 10,042 (12K), brl_cmd 7,121 (12K), brl_key 3,829 (8K), top-level glue with brl_slot_arb 105 (8K).
 
 `make formal` passes eight tasks. The ordering proofs of brl_key (results
 never lost, duplicated or reordered, no request without a free FIFO entry),
@@ -105,12 +108,13 @@ in order) are unbounded. The proof that an array on a free list is never
 visible to a lookup in flight is bounded at 22 clocks from two starting
 points, and the proof that a displaced ACL rule matches in every clock at 35
 clocks after seven warm-up adds, each with a cover task showing that the
-depth reaches a release or a move. `doc/design.rst` gives the harnesses.
+depth reaches a release or a move. `doc/design.rst` gives the harnesses. In
+the last CI run the two ACL move tasks took 387 s and 242 s.
 
 `make mutants` runs the 30 deliberate test bugs of `dv/mutants/table.csv`,
-each on a copy of `rtl/` against its own unit test: 27 killed, one proved equivalent with eqy
-(row 5) and two waived with their reasons (rows 17 and 23), in 512 s. See
-`doc/mutants.rst`.
+each on a copy of `rtl/` against its own unit test: 27 killed, one proved
+equivalent with eqy (row 5) and two waived with their reasons (rows 17 and
+23), in 181 s. See `doc/mutants.rst`.
 
 `make pnr BUILD=small` lays out each unit alone (ASAP7, 400 MHz, both
 corners) and prints this table from `syn/signoff.sh`. Slack is in ps, taken
@@ -131,21 +135,25 @@ known after reset, and 13 commands and 26 lookups match the model.
 
 ## Known issues
 
-- brl_acl_upd synthesizes to 51,028 cells against its budget of 40K. The
-  stash takes 11,296 of its 13,716 flops, the read-data multiplexer over the
-  tuples about 7,500 cells and the fanout buffers on its selects about 4,600.
-  brl_acl_probe is at 51,101 against 50K, most of it the 64 key compares. No
+- Two units miss their cell budgets in `make synth BUILD=small UNIT=...`
+  after two rounds of area work. brl_acl_upd has 51,200 cells against 40K. In
+  the synthesis that measured 51,028, the stash took 11,296 of its 13,716
+  flops, the read-data multiplexer over the tuples about 7,500 cells and the
+  fanout buffers on its selects about 4,600. brl_acl_probe has 52,820 against
+  50K, most of it the 64 key compares. It grew by about 2,000 cells when the
+  hashes changed to one primitive polynomial per way, although their XOR
+  matrices hold fewer ones, and its worst register path kept its slack. No
   clock-gate wrapper is used. No figure depends on these cells.
 - Before placement the reset synchronizer drives about 4,000 asynchronous
   reset pins through one unbuffered net, so `make synth` reports -23.3 ns of
-  recovery slack on the reset group. Clocked paths have +701 ps. The reset
-  tree is buffered only in layout, and the whole small build is not laid out.
-- The whole small build is not placed and routed. At 176,844 cells it would
-  need about 53 GB where the machine has 23 GB, so `make pnr BUILD=small` lays
-  out each unit alone (table above). brl_slot_arb, brl_key and brl_cmd pass.
-  brl_lpm_upd, brl_lpm_pipe, brl_acl_probe and brl_acl_upd have not been laid
-  out, because one layout runs at a time on this machine and brl_cmd alone
-  took 69 minutes.
+  recovery slack on the reset group. The reset tree is buffered only in
+  layout, and the whole small build is not laid out.
+- The whole small build is not placed and routed. At 178,771 cells it
+  would need about 53 GB where the machine has 23 GB, so `make pnr
+  BUILD=small` lays out each unit alone (table above). brl_slot_arb, brl_key
+  and brl_cmd pass. brl_lpm_upd, brl_lpm_pipe, brl_acl_probe and brl_acl_upd
+  have not been laid out, because one layout runs at a time on this machine
+  and brl_cmd alone took 69 minutes.
 - brl_alloc got through clock-tree synthesis and global routing, but its
   detailed routing had not finished, so it has no sign-off figures. Its hold
   repair after clock-tree synthesis needed 889 buffers, and every failing
@@ -156,64 +164,45 @@ known after reset, and 13 commands and 26 lookups match the model.
   with `-delay_buffer_derate 0`, `-distance_between_buffers 40` or
   single-macro clusters did not shorten that branch, and the flow settings
   are unchanged.
-- The large build's top-level testbench runs at about 9,900 clocks per second
-  in `route_random`, half the target of 20,000. The design's own evaluation
-  dominates the profile, above all the probe's care masks, which are worked
-  out again for every candidate in every clock.
-- CI took 34 minutes, above the aim of about half an hour, on a machine
-  that was running other jobs as well. The unit testbenches' compiles set the
-  time (brl_alloc 826 s, brl_lpm_upd 703 s and brl_acl_upd 591 s, one make
-  job each), because their test programs are still inlined into every call
-  site as the top-level one was before it moved to class methods.
+- The port delays of a unit's layout are referenced to the clock pin of its
+  first flop by name. In brl_key the flop clocks differ by up to about 100 ps,
+  so a port budget can be off by that much, depending on which flop is first.
+- `make synth BUILD=large` reports -7.0 ns on clocked paths before
+  placement. The worst path has 1.1 ns of logic in the last trie level and
+  then one unbuffered net that drives 256 SRAM macro address pins, which
+  layout would buffer. The large build is not laid out, so it has no timing
+  after buffering.
+- CI took 897 s, above the aim of about ten minutes. The top-level testbench
+  compiles of both builds and `make formal` beside them set most of it.
+- The large build's level profile gives each busy level about twice the
+  largest need of the full-size test tables at seed 11. That margin is a
+  judgement. `cap_routes` ends with level 11 made up of full 16-word arrays,
+  and other tables or seeds have not been run at full size.
 - `route_churn` (small build, `make perf`) passes but never holds the table
   near 90% of the result bank, because its /21 to /24 mix fills node bank L5
-  first. The first table full came at 5,452 of 32,768 result slots (16.6%),
+  first. The first table full came at 5,451 of 32,768 result slots (16.6%),
   when an add needed a run of 3 granules in L5 and the longest free run was 2.
   The words held in every bank match the live arrays after the fill, after
-  the churn and after every route is deleted, so nothing leaks, but L5 ends
-  the churn with 624 free words outside its reserve and no run longer than 2.
-  The model accepts a table full while a bank's free words could all lie in
-  runs shorter than the array, a weak bound for arrays of two or more
-  granules, and checks only the first 200 of them. `route_flap` has not been
-  run on the page-list allocator.
+  the churn and after every route is deleted, so nothing leaks. The model
+  accepts a table full while a bank's free words could all lie in runs
+  shorter than the array, a weak bound for arrays of two or more granules,
+  and checks only the first 200 of them.
 - Both cuckoo searches (host routes and ACL) follow one random path without
   backtracking, so table full can come while another path exists. In
   `acl_fill`, tuple 0 of the small build held 447 rules in its 512 slots
   when it had answered table full 9 times (456 adds), and in the large build
   1,695 of 2,048 (1,704 adds), both above the rated 50%.
-- The new hashes give every fold position its own index column, but the
-  small build's brl_acl_probe grew from 51,340 to 53,447 cells in `make
-  synth BUILD=small UNIT=brl_acl_probe`, although its XOR matrices hold
-  fewer ones. Its worst register path has +662 ps of setup slack after the
-  change against +627 ps before, and no hash register is among the ten worst
-  endpoints. The large build's cells have not been measured. In the formal
-  build, way 1 of the one-bit ACL hash sees 11 of the 315 key bits and the
-  two host ways hash alike, which `hash_columns` allows there only (see
-  `doc/design.rst`).
-- `make perf` has measured `perf_acl_load`, `cap_acl` and `cap_host` on the
-  large build, and `rotated_fill` and `route_churn` on the small build.
-  `perf_route_mix` (route commands on the 100K-prefix table), `cap_routes`
-  (256K IPv4 and 64K IPv6 prefixes), `cap_v6_48` and `route_flap` have not
-  finished a run on the current sources, so the route command figure and the
-  rated route capacity are not measured. At about 6,000 clocks per second on
-  a shared machine, `cap_host` alone took 40 minutes. Since the speed work it
-  ran at 12,974 and 16,130 clocks per second in two full runs on a loaded
-  machine, 11 and 14 minutes of wall time. A reduced `perf_route_mix` with 30,000 prefixes (`+PREFIXES=30000`)
-  gave a mean of 116.9 clocks per route add and 96.8 per delete, which is not
-  the requirement's 100K-prefix figure.
-- `make synth BUILD=large` reports -6.9 ns on clocked paths before
-  placement. The worst path has 1.1 ns of logic in the last trie level and
-  then one unbuffered net that drives 256 SRAM macro address pins, which
-  layout would buffer. The large build is not laid out, so it has no timing
-  after buffering.
+- In the formal build, way 1 of the one-bit ACL hash sees 11 of the 315 key
+  bits and the two host ways hash alike, which `hash_columns` allows there
+  only (see `doc/design.rst`).
+- The long tests of `make perf` compare one result in 64 with the model while
+  updates stream, and every result in their probe passes; tag, order and
+  latency are checked for every result. Each test prints how many results it
+  compared. `make test` compares every result.
 - The proofs of `make formal` for the free lists and the ACL moves are
   bounded (22 and 35 clocks from their starting points), and the route
   engine's half of the free-list argument (frees only after the commit is
-  performed) is checked in simulation, not proved. With the key placement
-  for the new formal hash, the bounded ACL move task passed in 746 s with
-  `FORMAL_TIMEOUT=3000` on a machine at a load of about 30, and hit the
-  900 s limit of `make formal` once at step 32 under the same load. Its
-  cover task reaches a move at step 27 (629 s).
+  performed) is checked in simulation, not proved.
 - Mutant rows 17 (a reset value read only after it is loaded) and 23 (a start
   strobe whose only reader is idle) are waived with their reasons in
   `dv/mutants/table.csv`.
@@ -221,4 +210,5 @@ known after reset, and 13 commands and 26 lookups match the model.
   run in simulation only. The reset checks of the checkers and of the
   testbench start at the second rising edge of a reset, because in simulation
   a reset that is already low at time 0 reaches the flops behind the reset
-  synchronizer only at the first rising edge. CI runs seed 11 only.
+  synchronizer only at the first rising edge. CI and `make perf` run seed 11
+  only.
