@@ -366,8 +366,10 @@ any address answer OKAY, and addresses not listed read zero. Writes answer
 OKAY to ``CONTROL`` and SLVERR to every other address, and then change nothing.
 Write and read transactions are handled one at a time. ``wstrb`` bytes that are
 0 leave the byte unchanged. Counters are 32 bits, wrap, and count from reset or
-from the last counter clear. An event in the clock of a counter clear is not
-counted. The ``CPL_*`` counters and ``LAST_ERROR`` change when a completion is
+from the last counter clear. A clear takes effect in the clock after the later
+of the ``CONTROL`` write's address and data transfers. A lookup request or a
+completion transferred in that clock is not counted, and one transferred in any
+later clock is. The ``CPL_*`` counters and ``LAST_ERROR`` change when a completion is
 transferred on the completion port, and ``MALFORMED`` a clock or more after the
 bad packet's last beat. ``LAST_ERROR`` is cleared only by reset.
 

@@ -105,6 +105,7 @@ module brl_cmd_regs
   logic                      write_go;
   logic                      write_control;
   logic                      counter_clear;
+  logic                      counter_clear_q;
   logic                      bvalid_q;
   logic   [             1:0] bresp_q;
   logic                      ar_held_q;
@@ -188,10 +189,21 @@ module brl_cmd_regs
 
   // Event counters
   // A counter clear wins over an event in the same clock, which is then lost.
+  // brl_key reports a lookup or walk one clock after its intake takes it, so
+  // those two strobes are also dropped in the clock after a clear. A lookup
+  // taken in the clock of the clear is then lost like a completion in it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counter_clear_q <= 1'b0;
+    end else begin
+      counter_clear_q <= counter_clear;
+    end
+  end
+
   always_comb begin
     counter_inc                    = '0;
-    counter_inc[CNT_LOOKUPS]       = key_cmd_lookup_strobe;
-    counter_inc[CNT_WALKS]         = key_cmd_walk_strobe;
+    counter_inc[CNT_LOOKUPS]       = key_cmd_lookup_strobe & ~counter_clear_q;
+    counter_inc[CNT_WALKS]         = key_cmd_walk_strobe & ~counter_clear_q;
     counter_inc[CNT_BUBBLES]       = arb_cmd_bubble_strobe;
     counter_inc[CNT_MALFORMED]     = malformed;
     counter_inc[CNT_CPL_OK]        = cpl_leave & (cpl_status == STATUS_OK);
