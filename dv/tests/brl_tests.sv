@@ -485,6 +485,7 @@ module brl_tests;
   `include "brl_tests_route.svh"
   `include "brl_tests_acl.svh"
   `include "brl_tests_port.svh"
+  `include "brl_tests_port2.svh"
   `include "brl_tests_profile.svh"
 
   endclass
@@ -566,6 +567,13 @@ module brl_tests;
   `BRL_TEST(route_churn)
   `BRL_TEST(cap_routes)
   `BRL_TEST(level_profile)
+  `BRL_TEST(axil_timing)
+  `BRL_TEST(reg_reads_busy)
+  `BRL_TEST(cpl_backlog)
+  `BRL_TEST(cmd_long_packets)
+  `BRL_TEST(result_credits)
+  `BRL_TEST(lookup_fields)
+  `BRL_TEST(cpl_all_codes)
 
 `undef BRL_TEST
 

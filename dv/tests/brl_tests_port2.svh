@@ -1,0 +1,1484 @@
+// Port rule tests: register timing, command backlog and framing, result credits, field corners
+
+localparam realtime PORT_SKEW = 0.1ns;
+localparam int RING_CLOCKS = 256;
+localparam int NODE_RESERVE = MAX_CHILD_ARRAY * (MAX_CHILD_ARRAY - 1) / 2;
+localparam int RESULT_RESERVE = MAX_RESULT_ARRAY * (MAX_RESULT_ARRAY - 1) / 2;
+
+// Model counts after the events of one clock
+typedef struct packed {
+  int cpl_ok;
+  int cpl_full;
+  int cpl_notfound;
+  int cpl_duplicate;
+  int cpl_invalid;
+  int malformed_done;
+  int malformed_sent;
+  int lookups;
+  bit [31:0] last_error;
+  int v4_low;
+  int v4_high;
+  int v6_low;
+  int v6_high;
+  int host_low;
+  int host_high;
+} port_counts_t;
+
+// Port monitor state
+static bit port_watch;
+static bit port_keep_counts;
+static longint port_clock;
+static longint port_accepts[$];
+static longint port_last_result;
+static longint port_last_accept;
+static longint port_last_cmd_beat;
+static int port_outstanding;
+static int port_outstanding_max;
+static int port_ready_low_run;
+static bit port_expect_ready;
+static int port_ready_checked;
+static bit port_latency_rule;
+static int port_latency_checked;
+static bit res_ready_ring[RING_CLOCKS];
+static bit [127:0] port_beats[$];
+static int port_malformed_sent;
+static longint snapshot_base;
+static port_counts_t snapshots[$];
+
+static function automatic void count_range(input bit [7:0] opcode, input bit fam, input int len,
+                                           inout int low, inout int high);
+  if (opcode == OP_ROUTE_ADD) high++;
+  if (opcode == OP_ROUTE_DEL) low--;
+endfunction
+
+// Model counts now, with each route command in flight taken as done or not
+static function automatic port_counts_t counts_now();
+  port_counts_t counts;
+  counts.cpl_ok = status_count[ST_OK];
+  counts.cpl_full = status_count[ST_FULL];
+  counts.cpl_notfound = status_count[ST_NOT_FOUND];
+  counts.cpl_duplicate = status_count[ST_DUPLICATE];
+  counts.cpl_invalid = status_count[ST_INVALID];
+  counts.malformed_done = malformed_count;
+  counts.malformed_sent = port_malformed_sent;
+  counts.lookups = brl_tb.u_sb.lookups_accepted;
+  counts.last_error = {4'b0, last_error};
+  counts.v4_low = route_count_v4;
+  counts.v4_high = route_count_v4;
+  counts.v6_low = route_count_v6;
+  counts.v6_high = route_count_v6;
+  counts.host_low = host_count;
+  counts.host_high = host_count;
+  foreach (brl_tb.u_sb.in_flight[i]) begin
+    cmd_t cmd;
+    cmd = brl_tb.u_sb.in_flight[i].cmd;
+    if (cmd.invalid) continue;
+    if (cmd.opcode != OP_ROUTE_ADD && cmd.opcode != OP_ROUTE_DEL) continue;
+    if (!cmd.fam) count_range(cmd.opcode, cmd.fam, cmd.len, counts.v4_low, counts.v4_high);
+    else if (cmd.len == 128)
+      count_range(cmd.opcode, cmd.fam, cmd.len, counts.host_low, counts.host_high);
+    else count_range(cmd.opcode, cmd.fam, cmd.len, counts.v6_low, counts.v6_high);
+  end
+  return counts;
+endfunction
+
+// One clock of the port monitor. Port signals are sampled at the edge, the model a little later,
+// once the scoreboard has taken the same edge.
+static task automatic port_monitor();
+  while (port_watch) begin
+    bit accepted;
+    bit transferred;
+    bit ready_low;
+    bit beat;
+    bit [127:0] beat_data;
+    bit beat_last;
+    @(posedge brl_tb.clk);
+    port_clock++;
+    accepted = brl_tb.req_valid && brl_tb.req_ready;
+    transferred = brl_tb.res_valid && brl_tb.res_ready;
+    ready_low = !brl_tb.req_ready;
+    beat = brl_tb.cmd_tvalid && brl_tb.cmd_tready;
+    beat_data = brl_tb.cmd_tdata;
+    beat_last = brl_tb.cmd_tlast;
+    res_ready_ring[port_clock%RING_CLOCKS] = brl_tb.res_ready;
+
+    if (!brl_tb.rst_n) begin
+      port_accepts.delete();
+      port_beats.delete();
+      port_outstanding = 0;
+      port_last_result = -1;
+    end else begin
+      // Command framing seen at the port
+      if (beat) begin
+        port_last_cmd_beat = port_clock;
+        port_beats.push_back(beat_data);
+        if (beat_last) begin
+          cmd_t cmd;
+          cmd = decode(port_beats);
+          if (cmd.malformed) port_malformed_sent++;
+          port_beats.delete();
+        end
+      end
+
+      // Intake with the result port free and no update work
+      if (port_expect_ready) begin
+        port_ready_checked++;
+        if (ready_low) fail("req_ready low with res_ready high and the engines idle");
+      end
+      port_ready_low_run = ready_low ? port_ready_low_run + 1 : 0;
+
+      // A result with nothing ahead of it leaves in its due clock when res_ready is high then
+      if (transferred) begin
+        longint due;
+        if (port_accepts.size() == 0) begin
+          fail("result with no lookup outstanding");
+        end else begin
+          due = port_accepts.pop_front() + LOOKUP_LATENCY;
+          if (port_clock < due)
+            fail($sformatf("result left %0d clocks before its due clock", due - port_clock));
+          else if (port_latency_rule && port_last_result < due &&
+                   port_clock - due < RING_CLOCKS && res_ready_ring[due%RING_CLOCKS]) begin
+            port_latency_checked++;
+            if (port_clock != due)
+              fail($sformatf(
+                   "result due in clock %0d with res_ready high and nothing ahead left %0d clocks late",
+                   due,
+                   port_clock - due
+                   ));
+          end
+          port_outstanding--;
+        end
+        port_last_result = port_clock;
+      end
+      if (accepted) begin
+        port_accepts.push_back(port_clock);
+        port_last_accept = port_clock;
+        port_outstanding++;
+        if (port_outstanding > port_outstanding_max) port_outstanding_max = port_outstanding;
+      end
+    end
+
+    #(PORT_SKEW * 2);
+    if (port_keep_counts) snapshots.push_back(counts_now());
+  end
+endtask
+
+static task automatic port_watch_start();
+  port_watch = 1'b1;
+  port_keep_counts = 1'b1;
+  port_clock = 0;
+  port_accepts.delete();
+  port_last_result = -1;
+  port_last_accept = -1;
+  port_last_cmd_beat = 0;
+  port_outstanding = 0;
+  port_outstanding_max = 0;
+  port_ready_low_run = 0;
+  port_expect_ready = 1'b0;
+  port_ready_checked = 0;
+  port_latency_rule = 1'b0;
+  port_latency_checked = 0;
+  port_beats.delete();
+  port_malformed_sent = 0;
+  snapshots.delete();
+  snapshot_base = 1;
+  fork
+    port_monitor();
+  join_none
+  @(posedge brl_tb.clk);
+  #(PORT_SKEW);
+endtask
+
+// Counts after the events of one clock, from the monitor's history
+static function automatic port_counts_t counts_at(longint clock);
+  longint index;
+  if (snapshots.size() == 0) return counts_now();
+  index = clock - snapshot_base;
+  if (index < 0) index = 0;
+  if (index >= snapshots.size()) index = snapshots.size() - 1;
+  return snapshots[index];
+endfunction
+
+// AXI4-Lite master with its own channel timing, driven a little after the clock edge. A hold of
+// 0 keeps the ready high from the start. Clocks are those of the port monitor.
+static task automatic timed_read(input bit [11:0] addr, input int hold, output bit [31:0] data,
+                                 output bit [1:0] resp, output longint address_clock,
+                                 output longint valid_clock);
+  bit [31:0] first_data;
+  bit [1:0] first_resp;
+  int waited;
+  int held;
+  data = '0;
+  resp = 2'b11;
+  address_clock = -1;
+  valid_clock = -1;
+  first_data = '0;
+  first_resp = '0;
+  waited = 0;
+  held = 0;
+  #(PORT_SKEW);
+  brl_tb.u_axil.axil_arvalid = 1'b1;
+  brl_tb.u_axil.axil_araddr = addr;
+  brl_tb.u_axil.axil_rready = (hold == 0);
+  forever begin
+    bit address_now;
+    bit valid_now;
+    bit ready_now;
+    bit [31:0] data_now;
+    bit [1:0] resp_now;
+    @(posedge brl_tb.clk);
+    address_now = brl_tb.axil_arvalid && brl_tb.axil_arready;
+    valid_now = brl_tb.axil_rvalid;
+    ready_now = brl_tb.axil_rready;
+    data_now = brl_tb.axil_rdata;
+    resp_now = brl_tb.axil_rresp;
+    #(PORT_SKEW);
+    if (address_now) begin
+      address_clock = port_clock;
+      brl_tb.u_axil.axil_arvalid = 1'b0;
+    end
+    if (valid_now && address_clock < 0 && !address_now)
+      fail($sformatf("rvalid before the read address 0x%03h was accepted", addr));
+    if (valid_now) begin
+      if (valid_clock < 0) begin
+        valid_clock = port_clock;
+        first_data  = data_now;
+        first_resp  = resp_now;
+      end else if (data_now != first_data || resp_now != first_resp) begin
+        fail($sformatf("read of 0x%03h: rdata or rresp changed with rready low", addr));
+      end
+      if (ready_now) begin
+        data = data_now;
+        resp = resp_now;
+        brl_tb.u_axil.axil_rready = 1'b0;
+        return;
+      end
+      held++;
+      if (held >= hold) brl_tb.u_axil.axil_rready = 1'b1;
+    end else if (valid_clock >= 0) begin
+      fail($sformatf("read of 0x%03h: rvalid dropped before rready", addr));
+    end
+    if (++waited > 5000) begin
+      fail($sformatf("read of 0x%03h: no response", addr));
+      brl_tb.u_axil.axil_arvalid = 1'b0;
+      brl_tb.u_axil.axil_rready  = 1'b0;
+      return;
+    end
+  end
+endtask
+
+static task automatic timed_write(input bit [11:0] addr, input bit [31:0] data,
+                                  input bit [3:0] strb, input int address_delay,
+                                  input int data_delay, input int hold, output bit [1:0] resp,
+                                  output longint accept_clock, output longint valid_clock);
+  longint address_clock;
+  longint data_clock;
+  bit [1:0] first_resp;
+  int waited;
+  int held;
+  resp = 2'b11;
+  address_clock = -1;
+  data_clock = -1;
+  valid_clock = -1;
+  first_resp = '0;
+  waited = 0;
+  held = 0;
+  brl_tb.u_axil.axil_bready = (hold == 0);
+  fork
+    begin
+      repeat (address_delay) @(posedge brl_tb.clk);
+      #(PORT_SKEW);
+      brl_tb.u_axil.axil_awvalid = 1'b1;
+      brl_tb.u_axil.axil_awaddr  = addr;
+      while (address_clock < 0) begin
+        bit taken;
+        @(posedge brl_tb.clk);
+        taken = brl_tb.axil_awready;
+        #(PORT_SKEW);
+        if (taken) address_clock = port_clock;
+        else if (++waited > 5000) break;
+      end
+      brl_tb.u_axil.axil_awvalid = 1'b0;
+    end
+    begin
+      repeat (data_delay) @(posedge brl_tb.clk);
+      #(PORT_SKEW);
+      brl_tb.u_axil.axil_wvalid = 1'b1;
+      brl_tb.u_axil.axil_wdata  = data;
+      brl_tb.u_axil.axil_wstrb  = strb;
+      while (data_clock < 0) begin
+        bit taken;
+        @(posedge brl_tb.clk);
+        taken = brl_tb.axil_wready;
+        #(PORT_SKEW);
+        if (taken) data_clock = port_clock;
+        else if (++waited > 5000) break;
+      end
+      brl_tb.u_axil.axil_wvalid = 1'b0;
+    end
+  join
+  accept_clock = (address_clock > data_clock) ? address_clock : data_clock;
+  if (address_clock < 0 || data_clock < 0) begin
+    fail($sformatf("write of 0x%03h: awready or wready never came", addr));
+    brl_tb.u_axil.axil_bready = 1'b0;
+    return;
+  end
+  waited = 0;
+  forever begin
+    bit valid_now;
+    bit ready_now;
+    bit [1:0] resp_now;
+    @(posedge brl_tb.clk);
+    valid_now = brl_tb.axil_bvalid;
+    ready_now = brl_tb.axil_bready;
+    resp_now = brl_tb.axil_bresp;
+    #(PORT_SKEW);
+    if (valid_now) begin
+      if (valid_clock < 0) begin
+        valid_clock = port_clock;
+        first_resp  = resp_now;
+      end else if (resp_now != first_resp) begin
+        fail($sformatf("write of 0x%03h: bresp changed with bready low", addr));
+      end
+      if (ready_now) begin
+        resp = resp_now;
+        brl_tb.u_axil.axil_bready = 1'b0;
+        return;
+      end
+      held++;
+      if (held >= hold) brl_tb.u_axil.axil_bready = 1'b1;
+    end else if (valid_clock >= 0) begin
+      fail($sformatf("write of 0x%03h: bvalid dropped before bready", addr));
+    end
+    if (++waited > 5000) begin
+      fail($sformatf("write of 0x%03h: no response", addr));
+      brl_tb.u_axil.axil_bready = 1'b0;
+      return;
+    end
+  end
+endtask
+
+// Model side of a CONTROL write that was answered OKAY
+static function automatic void control_written(bit [31:0] data, bit [3:0] strb);
+  if (strb[0]) brl_tb.u_sb.default_action = data[3:0];
+  if (strb[1] && data[8]) model_clear_counters();
+endfunction
+
+static task automatic read_quiet(input bit [11:0] addr, output bit [31:0] data);
+  bit [1:0] resp;
+  longint address_clock;
+  longint valid_clock;
+  timed_read(addr, 0, data, resp, address_clock, valid_clock);
+  if (resp != 2'b00) fail($sformatf("read of 0x%03h answered %0d", addr, resp));
+endtask
+
+// Commands queued without waiting for them to be sent
+static function automatic void post_command(command_request_t request);
+  command_requests.push_back(request);
+  commands_queued++;
+endfunction
+
+static function automatic command_request_t route_request(bit [7:0] opcode, bit [11:0] vrf,
+                                                          bit [127:0] pfx, int len, bit [19:0] nh,
+                                                          bit fam);
+  command_request_t request;
+  request = '0;
+  request.opcode = opcode;
+  request.vrf = vrf;
+  request.pfx = pfx;
+  request.len = len;
+  request.nh = nh;
+  request.fam = fam;
+  return request;
+endfunction
+
+static function automatic command_request_t acl_request(bit [7:0] opcode, int tuple,
+                                                        acl_key_t key, acl_mask_t mask,
+                                                        bit [15:0] prio, bit [15:0] rule,
+                                                        bit [3:0] action);
+  command_request_t request;
+  request = '0;
+  request.opcode = opcode;
+  request.tuple = tuple;
+  request.key = key;
+  request.mask = mask;
+  request.prio = prio;
+  request.rule = rule;
+  request.action = action;
+  return request;
+endfunction
+
+static function automatic void post_raw(bit [127:0] beats[$]);
+  command_request_t request;
+  request = '0;
+  request.beats = beats.size();
+  foreach (beats[i]) raw_beats.push_back(beats[i]);
+  post_command(request);
+endfunction
+
+// AXI4-Lite timing, strobes, unaligned addresses and the counter clear
+static task automatic test_axil_timing();
+  bit [31:0] data;
+  bit [31:0] control;
+  bit [1:0] resp;
+  longint address_clock;
+  longint valid_clock;
+  longint accept_clock;
+  bit [11:0] unlisted[$];
+  int offsets[$];
+  int counted[$];
+
+  start();
+  port_watch_start();
+
+  // Occupancy after reset
+  for (int bank = 0; bank <= RESULT_BANK; bank++) begin
+    read_quiet(REG_FREE_WORDS + 12'(4 * bank), data);
+    check_equal($sformatf("FREE_WORDS[%0d] after reset", bank), data,
+                (bank == RESULT_BANK) ? RESULT_SLOTS : NODE_BANK_WORDS[bank]);
+    read_quiet(REG_LARGEST_CLASS + 12'(4 * bank), data);
+    check_equal($sformatf("LARGEST_CLASS[%0d] after reset", bank), data, PAGE_GRANULES);
+  end
+  unlisted = {
+    12'h048, 12'h06C, 12'h0F0, 12'h148, 12'h17C, 12'h1C4, 12'h1C8, 12'h1FC, 12'h200, 12'h800
+  };
+  foreach (unlisted[i]) begin
+    read_quiet(unlisted[i], data);
+    check_equal($sformatf("unlisted 0x%03h", unlisted[i]), data, 0);
+  end
+
+  // Write and read of CONTROL meeting in one clock
+  control = 0;
+  for (int round = 0; round < 16; round++) begin
+    bit [31:0] value;
+    bit [1:0] write_resp;
+    int read_delay;
+    longint write_clock;
+    longint write_valid;
+    value = 32'($urandom_range(15));
+    read_delay = (round < 8) ? 0 : $urandom_range(3);
+    fork
+      timed_write(REG_CONTROL, value, 4'hF, round % 3, round % 2, 0, write_resp, write_clock,
+                  write_valid);
+      begin
+        repeat (read_delay) @(posedge brl_tb.clk);
+        timed_read(REG_CONTROL, round % 4, data, resp, address_clock, valid_clock);
+      end
+    join
+    if (write_resp != 2'b00) fail($sformatf("CONTROL write answered %0d", write_resp));
+    if (resp != 2'b00) fail($sformatf("CONTROL read answered %0d", resp));
+    if (data != control && data != value)
+      fail($sformatf(
+           "CONTROL read beside a write gave 0x%08h, neither the old 0x%08h nor the new 0x%08h",
+           data,
+           control,
+           value
+           ));
+    control_written(value, 4'hF);
+    control = value;
+  end
+
+  // Responses held off for a long time
+  for (int round = 0; round < 2; round++) begin
+    bit [31:0] value;
+    bit [1:0] write_resp;
+    longint write_clock;
+    longint write_valid;
+    value = 32'(round + 6);
+    fork
+      timed_write(REG_CONTROL, value, 4'hF, 0, 0, 200, write_resp, write_clock, write_valid);
+      begin
+        repeat (5) @(posedge brl_tb.clk);
+        timed_read(round ? REG_CONTROL : REG_ID, 150, data, resp, address_clock, valid_clock);
+      end
+    join
+    if (write_resp != 2'b00) fail($sformatf("CONTROL write with bready held low answered %0d",
+                                            write_resp));
+    if (round == 0) check_equal("ID read beside a held write", data, ID_VALUE);
+    else if (data != control && data != value)
+      fail($sformatf("CONTROL read beside a held write gave 0x%08h", data));
+    control_written(value, 4'hF);
+    control = value;
+  end
+  read_quiet(REG_CONTROL, data);
+  check_equal("CONTROL after the held writes", data, control);
+
+  // Address and data far apart, with a read in the gap
+  for (int round = 0; round < 2; round++) begin
+    bit [31:0] value;
+    bit [1:0] write_resp;
+    longint write_clock;
+    longint write_valid;
+    value = 32'(round + 9);
+    fork
+      timed_write(REG_CONTROL, value, 4'hF, round ? 40 : 0, round ? 0 : 40, 3, write_resp,
+                  write_clock, write_valid);
+      begin
+        repeat (10) @(posedge brl_tb.clk);
+        timed_read(REG_CONTROL, 0, data, resp, address_clock, valid_clock);
+      end
+    join
+    if (write_resp != 2'b00) fail("CONTROL write with split address and data not OKAY");
+    if (data != control && data != value)
+      fail($sformatf("CONTROL read between address and data gave 0x%08h", data));
+    control_written(value, 4'hF);
+    control = value;
+  end
+
+  // A long read of a counter that moves while the response waits
+  brl_tb.u_lookup.load_percent = 100;
+  for (int i = 0; i < 300; i++) void'(brl_tb.u_lookup.post(random_v4_key()));
+  repeat (40) @(posedge brl_tb.clk);
+  timed_read(REG_LOOKUPS, 200, data, resp, address_clock, valid_clock);
+  check_read(REG_LOOKUPS, data, address_clock, valid_clock);
+  drain();
+
+  // Strobes on CONTROL. Byte 1 carries the clear, so a write without it keeps the counters.
+  timed_write(REG_CONTROL, 32'h0000_01F3, 4'h1, 0, 0, 0, resp, accept_clock, valid_clock);
+  check_equal("CONTROL byte 0 write", resp, 2'b00);
+  control_written(32'h0000_01F3, 4'h1);
+  read_quiet(REG_CONTROL, data);
+  check_equal("CONTROL after a byte-0 write with bit 8 set", data, 32'h3);
+  read_quiet(REG_LOOKUPS, data);
+  check_equal("LOOKUPS after a byte-0 write with bit 8 set", data, brl_tb.u_sb.lookups_accepted);
+  timed_write(REG_CONTROL, 32'hFFFF_FFFF, 4'hC, 0, 0, 0, resp, accept_clock, valid_clock);
+  check_equal("CONTROL upper-byte write", resp, 2'b00);
+  read_quiet(REG_CONTROL, data);
+  check_equal("CONTROL after an upper-byte write", data, 32'h3);
+  timed_write(REG_CONTROL, 32'hFFFF_FFFF, 4'h0, 0, 0, 0, resp, accept_clock, valid_clock);
+  check_equal("CONTROL empty-strobe write", resp, 2'b00);
+  read_quiet(REG_LOOKUPS, data);
+  check_equal("LOOKUPS after an empty-strobe write", data, brl_tb.u_sb.lookups_accepted);
+  timed_write(REG_CONTROL, 32'hFFFF_FEFF, 4'hF, 0, 0, 0, resp, accept_clock, valid_clock);
+  control_written(32'hFFFF_FEFF, 4'hF);
+  read_quiet(REG_CONTROL, data);
+  check_equal("CONTROL after all ones but bit 8", data, 32'hF);
+  read_quiet(REG_LOOKUPS, data);
+  check_equal("LOOKUPS after all ones but bit 8", data, brl_tb.u_sb.lookups_accepted);
+  timed_write(REG_ID, 32'h0, 4'h0, 0, 0, 0, resp, accept_clock, valid_clock);
+  check_equal("ID empty-strobe write", resp, 2'b10);
+  timed_write(REG_LOOKUPS, 32'h0, 4'hF, 0, 0, 0, resp, accept_clock, valid_clock);
+  check_equal("LOOKUPS write", resp, 2'b10);
+  read_quiet(REG_LOOKUPS, data);
+  check_equal("LOOKUPS after a refused write", data, brl_tb.u_sb.lookups_accepted);
+
+  // Unaligned addresses. Reads answer OKAY with zero or the aligned register. A write inside
+  // CONTROL either acts as a CONTROL write or is refused and changes nothing.
+  unlisted = {12'h001, 12'h002, 12'h003, 12'h00A, 12'h015, 12'h017, 12'h021, 12'h103};
+  foreach (unlisted[i]) begin
+    bit [31:0] aligned;
+    read_quiet(unlisted[i] & 12'hFFC, aligned);
+    read_quiet(unlisted[i], data);
+    if (data != 0 && data != aligned)
+      fail($sformatf(
+           "unaligned read of 0x%03h gave 0x%08h, neither zero nor 0x%08h", unlisted[i], data, aligned
+           ));
+  end
+  read_quiet(REG_CONTROL, control);
+  for (int offset = 1; offset < 4; offset++) begin
+    bit [31:0] value;
+    value = 32'(offset + 2);
+    timed_write(REG_CONTROL + 12'(offset), value, 4'h1, 0, 0, 0, resp, accept_clock, valid_clock);
+    read_quiet(REG_CONTROL, data);
+    $display("axil_timing: write of 0x%03h answered %0d", REG_CONTROL + 12'(offset), resp);
+    if (resp == 2'b00) begin
+      if (data != value)
+        fail($sformatf("write of 0x%03h answered OKAY and CONTROL reads 0x%08h",
+                       REG_CONTROL + 12'(offset), data));
+      control_written(value, 4'h1);
+      control = value;
+    end else if (resp == 2'b10) begin
+      if (data != control)
+        fail($sformatf("write of 0x%03h answered SLVERR and changed CONTROL to 0x%08h",
+                       REG_CONTROL + 12'(offset), data));
+    end else begin
+      fail($sformatf("write of 0x%03h answered %0d", REG_CONTROL + 12'(offset), resp));
+    end
+  end
+
+  // LAST_ERROR outlives a counter clear
+  route_del(.vrf(3), .pfx(v4(10, 3, 0, 0)), .len(16));
+  wait_commands();
+  reg_expect(REG_LAST_ERROR, {4'b0, last_error}, "LAST_ERROR before a clear");
+  reg_write(REG_CONTROL, 32'h0000_0100, 4'h2);
+  reg_expect(REG_LAST_ERROR, {4'b0, last_error}, "LAST_ERROR after a clear");
+  reg_expect(REG_CPL_NOTFOUND, 0, "CPL_NOTFOUND after a clear");
+  if (last_error == 0) fail("no error for LAST_ERROR to keep");
+
+  // One lookup swept across the counter clear. Accepted at or before the clock the write is
+  // accepted it is cleared, accepted once bvalid is seen it is counted.
+  brl_tb.u_lookup.load_percent = 100;
+  brl_tb.u_lookup.res_ready_percent = 100;
+  for (int trial = 0; trial < 16; trial++) begin
+    int lead;
+    int lag;
+    longint lookup_clock;
+    lead = (trial < 6) ? 6 - trial : 0;
+    lag  = (trial < 6) ? 0 : trial - 6;
+    fork
+      begin
+        repeat (lead) @(posedge brl_tb.clk);
+        timed_write(REG_CONTROL, {control[31:9], 1'b1, control[7:0]}, 4'h3, 0, 0, 0, resp,
+                    accept_clock, valid_clock);
+      end
+      begin
+        repeat (lag) @(posedge brl_tb.clk);
+        #(PORT_SKEW);
+        void'(brl_tb.u_lookup.post(random_v4_key()));
+      end
+    join
+    control_written({control[31:9], 1'b1, control[7:0]}, 4'h3);
+    drain();
+    lookup_clock = port_last_accept;
+    read_quiet(REG_LOOKUPS, data);
+    offsets.push_back(int'(lookup_clock - accept_clock));
+    counted.push_back(int'(data));
+    if (data > 1) fail($sformatf("LOOKUPS reads %0d after a clear and one lookup", data));
+    if (lookup_clock <= accept_clock && data != 0)
+      fail($sformatf("lookup %0d clocks before the clear write was accepted was counted",
+                     accept_clock - lookup_clock));
+    if (lookup_clock >= valid_clock && data != 1)
+      fail($sformatf("lookup %0d clocks after bvalid was not counted", lookup_clock - valid_clock));
+  end
+  foreach (offsets[i])
+  foreach (offsets[j])
+  if (offsets[i] < offsets[j] && counted[i] > counted[j])
+    fail($sformatf(
+         "lookup %0d clocks from the clear counted, one at %0d not", offsets[i], offsets[j]
+         ));
+  begin
+    string line;
+    line = "";
+    foreach (offsets[i]) line = {line, $sformatf(" %0d:%0d", offsets[i], counted[i])};
+    $display("axil_timing: lookup clock from the clear write and its count:%s", line);
+  end
+  port_watch = 1'b0;
+endtask
+
+// Registers read over and over while commands complete and lookups run
+static task automatic check_read(input bit [11:0] addr, input bit [31:0] data,
+                                 input longint address_clock, input longint valid_clock);
+  port_counts_t low;
+  port_counts_t high;
+  bit found;
+  low  = counts_at(address_clock - 1);
+  high = counts_at(valid_clock);
+  case (addr)
+    REG_ID: check_equal("ID under traffic", data, ID_VALUE);
+    REG_VERSION: check_equal("VERSION under traffic", data, VERSION_VALUE);
+    REG_STATUS: if (!data[0]) fail("STATUS init done low under traffic");
+    REG_CONTROL: check_equal("CONTROL under traffic", data, 32'h9);
+    REG_CPL_OK, REG_CPL_FULL, REG_CPL_NOTFOUND, REG_CPL_DUPLICATE, REG_CPL_INVALID: begin
+      int index;
+      int low_count;
+      int high_count;
+      index = (addr - REG_CPL_OK) / 4;
+      low_count = (index == 0) ? low.cpl_ok : (index == 1) ? low.cpl_full :
+          (index == 2) ? low.cpl_notfound : (index == 3) ? low.cpl_duplicate : low.cpl_invalid;
+      high_count = (index == 0) ? high.cpl_ok : (index == 1) ? high.cpl_full :
+          (index == 2) ? high.cpl_notfound : (index == 3) ? high.cpl_duplicate : high.cpl_invalid;
+      if (data < low_count || data > high_count)
+        fail($sformatf(
+             "0x%03h read %0d, outside the %0d to %0d completions between address and response",
+             addr,
+             data,
+             low_count,
+             high_count
+             ));
+    end
+    REG_MALFORMED:
+    if (data < low.malformed_done || data > high.malformed_sent)
+      fail($sformatf(
+           "MALFORMED read %0d, %0d completed and %0d sent", data, low.malformed_done, high.malformed_sent
+           ));
+    REG_LOOKUPS: begin
+      port_counts_t early;
+      early = counts_at(address_clock - 3);
+      if (data < early.lookups || data > high.lookups)
+        fail($sformatf("LOOKUPS read %0d outside %0d to %0d", data, early.lookups, high.lookups));
+    end
+    REG_ROUTES_V4, REG_ROUTES_V6, REG_HOST_ROUTES: begin
+      int least;
+      int most;
+      least = 1 << 30;
+      most  = 0;
+      for (longint clock = address_clock - 1; clock <= valid_clock; clock++) begin
+        port_counts_t counts;
+        counts = counts_at(clock);
+        if (addr == REG_ROUTES_V4) begin
+          if (counts.v4_low < least) least = counts.v4_low;
+          if (counts.v4_high > most) most = counts.v4_high;
+        end else if (addr == REG_ROUTES_V6) begin
+          if (counts.v6_low < least) least = counts.v6_low;
+          if (counts.v6_high > most) most = counts.v6_high;
+        end else begin
+          if (counts.host_low < least) least = counts.host_low;
+          if (counts.host_high > most) most = counts.host_high;
+        end
+      end
+      if (int'(data) < least || int'(data) > most)
+        fail($sformatf("0x%03h read %0d outside %0d to %0d", addr, data, least, most));
+    end
+    REG_LAST_ERROR: begin
+      found = 1'b0;
+      for (longint clock = address_clock - 1; clock <= valid_clock && !found; clock++) begin
+        port_counts_t counts;
+        counts = counts_at(clock);
+        if (counts.last_error == data) found = 1'b1;
+      end
+      if (!found)
+        fail($sformatf("LAST_ERROR read 0x%08h, never its value between address and response",
+                       data));
+    end
+    default: begin
+      if (addr >= REG_FREE_WORDS && addr <= REG_FREE_WORDS + 12'h40) begin
+        int bank;
+        int depth;
+        int reserve;
+        bank = (addr - REG_FREE_WORDS) / 4;
+        depth = (bank == RESULT_BANK) ? RESULT_SLOTS : NODE_BANK_WORDS[bank];
+        reserve = (bank == RESULT_BANK) ? RESULT_RESERVE : NODE_RESERVE;
+        if (int'(data) < reserve || int'(data) > depth)
+          fail($sformatf("FREE_WORDS[%0d] read %0d, outside %0d to %0d", bank, data, reserve,
+                         depth));
+      end else if (addr >= REG_LARGEST_CLASS && addr <= REG_LARGEST_CLASS + 12'h40) begin
+        if (data > PAGE_GRANULES) fail($sformatf("LARGEST_CLASS 0x%03h read %0d", addr, data));
+      end else if (addr != REG_BUILD0 && addr != REG_BUILD1 && addr != REG_WALKS &&
+                   addr != REG_BUBBLES && addr != REG_ACL_V0 && addr != REG_ACL_V1) begin
+        check_equal($sformatf("unlisted 0x%03h under traffic", addr), data, 0);
+      end
+    end
+  endcase
+endtask
+
+static task automatic register_reader(input bit [11:0] addrs[$]);
+  bit [31:0] walks;
+  bit [31:0] bubbles;
+  walks   = 0;
+  bubbles = 0;
+  while (!stream_stop) begin
+    bit [11:0] addr;
+    bit [31:0] data;
+    bit [1:0] resp;
+    longint address_clock;
+    longint valid_clock;
+    addr = addrs[$urandom_range(addrs.size() - 1)];
+    timed_read(addr, ($urandom_range(3) == 0) ? $urandom_range(40) : 0, data, resp, address_clock,
+               valid_clock);
+    if (resp != 2'b00) fail($sformatf("read of 0x%03h under traffic answered %0d", addr, resp));
+    check_read(addr, data, address_clock, valid_clock);
+    if (addr == REG_WALKS) begin
+      if (data < walks) fail($sformatf("WALKS went back from %0d to %0d", walks, data));
+      walks = data;
+    end
+    if (addr == REG_BUBBLES) begin
+      if (data < bubbles) fail($sformatf("BUBBLES went back from %0d to %0d", bubbles, data));
+      bubbles = data;
+    end
+    repeat ($urandom_range(3)) @(posedge brl_tb.clk);
+  end
+endtask
+
+static task automatic test_reg_reads_busy();
+  bit [11:0] addrs[$];
+  acl_mask_t mask;
+  acl_key_t routes[$];
+  int lengths[$];
+  acl_key_t rules[$];
+  int commands;
+  bit [127:0] beats[$];
+
+  start();
+  reg_write(REG_CONTROL, 32'h9);
+  port_watch_start();
+  addrs = {
+    REG_ID,
+    REG_VERSION,
+    REG_STATUS,
+    REG_CONTROL,
+    REG_LOOKUPS,
+    REG_WALKS,
+    REG_BUBBLES,
+    REG_MALFORMED,
+    REG_CPL_OK,
+    REG_CPL_FULL,
+    REG_CPL_NOTFOUND,
+    REG_CPL_DUPLICATE,
+    REG_CPL_INVALID,
+    REG_ROUTES_V4,
+    REG_ROUTES_V6,
+    REG_HOST_ROUTES,
+    REG_LAST_ERROR,
+    REG_FREE_WORDS,
+    REG_FREE_WORDS + 12'h14,
+    REG_FREE_WORDS + 12'h40,
+    REG_LARGEST_CLASS + 12'h14,
+    REG_LARGEST_CLASS + 12'h40,
+    12'h068,
+    12'h144
+  };
+  commands = LARGE_BUILD ? 300 : 500;
+  void'($value$plusargs("COMMANDS=%d", commands));
+  mask = make_mask(1, 24, 24, 0, 16, 1, 0);
+  brl_tb.u_cmd.gap_max = 1;
+  brl_tb.u_cmd.cpl_ready_percent = 60;
+  brl_tb.u_lookup.load_percent = 90;
+  brl_tb.u_lookup.res_ready_percent = 80;
+  stream_stop = 1'b0;
+  fork
+    lookup_stream();
+    register_reader(addrs);
+  join_none
+
+  // Every completion code but table full, and malformed packets, in a random mix
+  for (int i = 0; i < commands; i++) begin
+    int pick;
+    acl_key_t key;
+    int len;
+    pick = $urandom_range(99);
+    key  = random_v4_key();
+    if (pick < 30 || routes.size() == 0) begin
+      key.fam = 1'($urandom_range(2) == 0);
+      len = realistic_len(key.fam);
+      if (key.fam) key.dst = {16'h2001, 16'($urandom_range(7)), 96'($urandom())};
+      route_add(.vrf(key.vrf), .pfx(key.dst), .len(len), .nh(20'($urandom())), .fam(key.fam));
+      routes.push_back(key);
+      lengths.push_back(len);
+    end else if (pick < 45) begin
+      int index;
+      index = $urandom_range(routes.size() - 1);
+      route_del(.vrf(routes[index].vrf), .pfx(routes[index].dst), .len(lengths[index]),
+                .fam(routes[index].fam));
+      routes.delete(index);
+      lengths.delete(index);
+    end else if (pick < 52) begin
+      int index;
+      index = $urandom_range(routes.size() - 1);
+      route_add(.vrf(routes[index].vrf), .pfx(routes[index].dst), .len(lengths[index]),
+                .nh(20'h1), .fam(routes[index].fam));
+    end else if (pick < 58) begin
+      route_del(.vrf(key.vrf), .pfx(key.dst), .len(31));
+    end else if (pick < 75) begin
+      acl_stage(.tuple(2), .key(key), .mask(mask), .prio(16'($urandom())), .rule(16'(i)),
+                .action(4'($urandom())));
+      rules.push_back(key);
+    end else if (pick < 80 && rules.size() != 0) begin
+      acl_stage_del(.tuple(2), .key(rules[0]), .mask(mask));
+      void'(rules.pop_front());
+    end else if (pick < 85) begin
+      acl_commit();
+    end else if (pick < 92) begin
+      good_beats(beats, 8'($urandom_range(1, 5)), 16'(16'h6000 + i));
+      if ($urandom_range(1) == 0) beats.push_back({4{$urandom()}});
+      else if (beats.size() > 1) void'(beats.pop_back());
+      else beats[0][7:0] = 8'hC3;
+      send_raw(beats);
+    end else begin
+      route_add(.vrf(key.vrf), .pfx(key.dst), .len(33 + $urandom_range(90)), .nh(1));
+    end
+    if (acl_probes.size() > 256) void'(acl_probes.pop_front());
+  end
+  wait_commands();
+  stream_stop = 1'b1;
+  repeat (100) @(posedge brl_tb.clk);
+  drain();
+  port_watch = 1'b0;
+
+  // Settled values
+  check_route_counts();
+  reg_expect(REG_CPL_OK, status_count[ST_OK], "CPL_OK");
+  reg_expect(REG_CPL_NOTFOUND, status_count[ST_NOT_FOUND], "CPL_NOTFOUND");
+  reg_expect(REG_CPL_DUPLICATE, status_count[ST_DUPLICATE], "CPL_DUPLICATE");
+  reg_expect(REG_CPL_INVALID, status_count[ST_INVALID], "CPL_INVALID");
+  reg_expect(REG_MALFORMED, malformed_count, "MALFORMED");
+  reg_expect(REG_LAST_ERROR, {4'b0, last_error}, "LAST_ERROR");
+  check_acl_counts();
+  $display("reg_reads_busy: %0d commands, status counts %0d %0d %0d %0d %0d", commands,
+           status_count[0], status_count[1], status_count[2], status_count[3], status_count[4]);
+endtask
+
+// Completions held off until the command port stalls, then released
+static task automatic test_cpl_backlog();
+  acl_mask_t mask;
+  acl_key_t routes[$];
+  int lengths[$];
+  int commands;
+  int accepted_at_stall;
+  longint stall_clock;
+  bit [127:0] beats[$];
+
+  start();
+  port_watch_start();
+  port_keep_counts = 1'b0;
+  commands = 600;
+  void'($value$plusargs("COMMANDS=%d", commands));
+  mask = make_mask(0, 16, 32, 0, 0, 1, 0);
+  brl_tb.u_cmd.gap_max = 0;
+  brl_tb.u_cmd.cpl_ready_percent = 0;
+  brl_tb.u_lookup.load_percent = 80;
+  brl_tb.u_lookup.res_ready_percent = 90;
+  stream_stop = 1'b0;
+  fork
+    lookup_stream();
+  join_none
+
+  // Commands back to back with no completion taken
+  for (int i = 0; i < commands; i++) begin
+    acl_key_t key;
+    int len;
+    key = random_v4_key();
+    case (i % 12)
+      0, 3, 6, 9: begin
+        len = realistic_len(V4);
+        post_command(route_request(OP_ROUTE_ADD, key.vrf, key.dst, len, 20'(i), V4));
+        add_route_probe(key.vrf, V4, key.dst, len);
+        routes.push_back(key);
+        lengths.push_back(len);
+      end
+      1, 7: begin
+        post_command(acl_request(OP_ACL_ADD, 3, key, mask, 16'($urandom()), 16'(i), 4'(i)));
+        acl_probes.push_back(key);
+      end
+      2: post_command(acl_request(OP_ACL_COMMIT, 0, key, mask, 0, 0, 0));
+      4:
+      if (routes.size() > 4) begin
+        post_command(route_request(OP_ROUTE_DEL, routes[0].vrf, routes[0].dst, lengths[0], 0, V4));
+        void'(routes.pop_front());
+        void'(lengths.pop_front());
+      end
+      5: begin
+        good_beats(beats, OP_ACL_ADD, 16'(16'h7000 + i));
+        void'(beats.pop_back());
+        post_raw(beats);
+      end
+      8: post_command(route_request(OP_ROUTE_ADD, key.vrf, key.dst, 40, 20'(i), V4));
+      10:
+      if (routes.size() != 0)
+        post_command(route_request(OP_ROUTE_ADD, routes[$].vrf, routes[$].dst, lengths[$],
+                                   20'(i), V4));
+      default: post_command(route_request(OP_ROUTE_DEL, key.vrf, key.dst, 32, 0, V4));
+    endcase
+  end
+
+  // Wait for the stall: no beat taken for a long time with beats still waiting
+  while (!(command_requests.size() != 0 && port_clock - port_last_cmd_beat > 3000) &&
+         command_requests.size() != 0)
+    @(posedge brl_tb.clk);
+  stall_clock = port_clock;
+  accepted_at_stall = brl_tb.u_sb.accepted_seq;
+  if (brl_tb.u_sb.completed_seq != 0) fail("a completion left with cpl_tready low");
+  if (command_requests.size() == 0)
+    $display("cpl_backlog: all %0d commands accepted with no completion taken, no stall",
+             accepted_at_stall);
+  else
+    $display("cpl_backlog: command port stalled after %0d commands with no completion taken",
+             accepted_at_stall);
+
+  // One completion at a time, then a trickle, then all
+  for (int i = 0; i < 8; i++) begin
+    int done;
+    done = brl_tb.u_sb.completed_seq;
+    @(posedge brl_tb.clk);
+    #(PORT_SKEW);
+    brl_tb.u_cmd.cpl_ready_percent = 100;
+    @(posedge brl_tb.clk);
+    #(PORT_SKEW);
+    brl_tb.u_cmd.cpl_ready_percent = 0;
+    repeat (200) @(posedge brl_tb.clk);
+    if (brl_tb.u_sb.completed_seq != done + 1)
+      fail($sformatf("one clock of cpl_tready took %0d completions",
+                     brl_tb.u_sb.completed_seq - done));
+  end
+  brl_tb.u_cmd.cpl_ready_percent = 3;
+  repeat (3000) @(posedge brl_tb.clk);
+  brl_tb.u_cmd.cpl_ready_percent = 100;
+  wait_commands();
+  stream_stop = 1'b1;
+  drain();
+  port_watch = 1'b0;
+  $display("cpl_backlog: %0d commands completed in order, %0d accepted before the stall", last_seq(),
+           accepted_at_stall);
+  check_route_counts();
+  reg_expect(REG_CPL_OK, status_count[ST_OK], "CPL_OK");
+  reg_expect(REG_CPL_INVALID, status_count[ST_INVALID], "CPL_INVALID");
+  reg_expect(REG_CPL_NOTFOUND, status_count[ST_NOT_FOUND], "CPL_NOTFOUND");
+  reg_expect(REG_CPL_DUPLICATE, status_count[ST_DUPLICATE], "CPL_DUPLICATE");
+  reg_expect(REG_MALFORMED, malformed_count, "MALFORMED");
+  check_acl_counts();
+endtask
+
+// Packets far longer or shorter than their opcode, whose extra beats look like commands
+static task automatic test_cmd_long_packets();
+  int index;
+  int lengths[$];
+  bit [7:0] opcodes[$];
+  bit [127:0] beats[$];
+  bit [127:0] decoy[$];
+
+  start();
+  port_watch_start();
+  brl_tb.u_cmd.gap_max = 0;
+  brl_tb.u_lookup.load_percent = 50;
+  stream_stop = 1'b0;
+  fork
+    lookup_stream();
+  join_none
+  index = 0;
+  opcodes = {OP_ROUTE_ADD, OP_ACL_ADD, OP_ACL_COMMIT, OP_ROUTE_DEL, 8'h00, 8'hFE};
+  lengths = {3, 5, 6, 9, 10, 17, 18, 33, 34, 65, 66, 129, 130, 255, 256, 257, 258, 260};
+  foreach (opcodes[o]) begin
+    foreach (lengths[l]) begin
+      if (opcodes[o] != OP_ROUTE_ADD && l % 3 != 0 && lengths[l] < 250) continue;
+      good_beats(beats, opcodes[o], 16'(16'h8000 + 64 * o + l));
+      while (beats.size() < lengths[l]) begin
+        build_route(decoy, OP_ROUTE_ADD, 16'(16'h9000 + beats.size()), 30, V4, 24,
+                    v4(10, 99, 8'(beats.size()), 0), 20'h00999);
+        beats.push_back(decoy[beats.size()%2]);
+      end
+      send_raw(beats);
+      if (l % 4 == 3) good_command_works(index++);
+    end
+    good_command_works(index++);
+  end
+
+  // Short packets back to back, then every good opcode right behind a long bad one
+  for (int i = 0; i < 8; i++) begin
+    good_beats(beats, (i % 2) ? OP_ACL_ADD : OP_ACL_DEL, 16'(16'hA000 + i));
+    repeat (1 + i % 3) void'(beats.pop_back());
+    send_raw(beats);
+  end
+  good_command_works(index++);
+  for (int i = 0; i < 5; i++) begin
+    good_beats(beats, OP_ROUTE_DEL, 16'(16'hB000 + i));
+    repeat (100) beats.push_back({4{$urandom()}});
+    send_raw(beats);
+    good_beats(beats, 8'(i + 1), 16'(16'hB100 + i));
+    send_raw(beats);
+  end
+  good_command_works(index++);
+  expect_route(30, V4, v4(10, 99, 4, 1), 0, 0, 0);
+  wait_commands();
+  stream_stop = 1'b1;
+  drain();
+  port_watch = 1'b0;
+  reg_expect(REG_MALFORMED, malformed_count, "MALFORMED");
+  reg_expect(REG_CPL_INVALID, status_count[ST_INVALID], "CPL_INVALID");
+  reg_expect(REG_CPL_OK, status_count[ST_OK], "CPL_OK");
+  check_equal("malformed packets sent and counted by the model", port_malformed_sent,
+              malformed_count);
+  $display("cmd_long_packets: %0d malformed packets, %0d commands", malformed_count, last_seq());
+endtask
+
+// Pulses res_ready high for exactly one clock
+static task automatic result_pulse();
+  @(posedge brl_tb.clk);
+  #(PORT_SKEW);
+  brl_tb.u_lookup.res_ready_percent = 100;
+  @(posedge brl_tb.clk);
+  #(PORT_SKEW);
+  brl_tb.u_lookup.res_ready_percent = 0;
+endtask
+
+static task automatic hold_until_stalled(input string what, output int capacity);
+  brl_tb.u_lookup.res_ready_percent = 0;
+  while (port_ready_low_run < 300) begin
+    if (brl_tb.u_lookup.pending.size() < 50) void'(brl_tb.u_lookup.post(random_v4_key()));
+    @(posedge brl_tb.clk);
+  end
+  capacity = port_outstanding;
+  $display("result_credits: %s, %0d results held", what, capacity);
+endtask
+
+static task automatic test_result_credits();
+  bit [15:0] tags[$];
+  int capacity;
+  int again;
+
+  start();
+  route_add(.vrf(0), .pfx('0), .len(0), .nh(20'h0));
+  route_add(.vrf(0), .pfx(v4(10, 0, 0, 0)), .len(8), .nh(20'hFFFFF));
+  wait_engines_idle();
+  port_watch_start();
+  tags = {16'h0000, 16'hFFFF, 16'h8000, 16'h7FFF, 16'h0001, 16'hFFFE, 16'h0000, 16'h0000};
+
+  // Intake never drops with the result port free and no update work
+  brl_tb.u_lookup.load_percent = 50;
+  brl_tb.u_lookup.res_ready_percent = 100;
+  repeat (3) @(posedge brl_tb.clk);
+  port_expect_ready = 1'b1;
+  for (int i = 0; i < 1500; i++) begin
+    acl_key_t key;
+    key = random_v4_key();
+    key.vrf = 12'($urandom_range(1));
+    void'(brl_tb.u_lookup.post(key, tags[i%tags.size()]));
+  end
+  while (brl_tb.u_lookup.pending.size() != 0) @(posedge brl_tb.clk);
+  port_expect_ready = 1'b0;
+  drain();
+
+  // Result port held off until intake stops
+  brl_tb.u_lookup.load_percent = 100;
+  hold_until_stalled("result port held off", capacity);
+  if (capacity < LOOKUP_LATENCY)
+    fail($sformatf("only %0d lookups outstanding, one per clock needs %0d", capacity,
+                   LOOKUP_LATENCY));
+  if (port_outstanding_max != capacity)
+    fail($sformatf("%0d lookups were outstanding at one time, %0d at the stall",
+                   port_outstanding_max, capacity));
+
+  // Each result taken lets exactly one more request in
+  for (int i = 0; i < 12; i++) begin
+    result_pulse();
+    repeat (60 + i) @(posedge brl_tb.clk);
+    if (port_outstanding != capacity)
+      fail($sformatf("after one result left, %0d outstanding instead of %0d", port_outstanding,
+                     capacity));
+  end
+
+  // Random result backpressure with requests every clock, then held off again
+  brl_tb.u_lookup.res_ready_percent = 30;
+  repeat (3000) begin
+    if (brl_tb.u_lookup.pending.size() < 50) void'(brl_tb.u_lookup.post(random_v4_key(), tags[$urandom_range(7)]));
+    @(posedge brl_tb.clk);
+  end
+  hold_until_stalled("held off again", again);
+  if (again != capacity)
+    fail($sformatf("%0d results held after random backpressure, %0d at first", again, capacity));
+  if (port_outstanding_max > capacity)
+    fail($sformatf("%0d lookups outstanding at once, more than the %0d held", port_outstanding_max,
+                   capacity));
+  brl_tb.u_lookup.res_ready_percent = 100;
+  drain();
+
+  // Exact latency whenever res_ready is high in the due clock and nothing is ahead
+  port_latency_rule = 1'b1;
+  brl_tb.u_lookup.load_percent = 20;
+  brl_tb.u_lookup.res_ready_percent = 60;
+  for (int i = 0; i < 3000; i++) void'(brl_tb.u_lookup.post(random_v4_key(), tags[i%tags.size()]));
+  while (brl_tb.u_lookup.pending.size() != 0) @(posedge brl_tb.clk);
+  brl_tb.u_lookup.res_ready_percent = 100;
+  drain();
+  port_latency_rule = 1'b0;
+  $display("result_credits: %0d clocks of intake checked, %0d results on exact latency checked",
+           port_ready_checked, port_latency_checked);
+  if (port_latency_checked < 500) fail("too few results for the latency rule");
+
+  // Intake is free again once the results have drained
+  wait_engines_idle();
+  brl_tb.u_lookup.load_percent = 100;
+  repeat (3) @(posedge brl_tb.clk);
+  port_expect_ready = 1'b1;
+  for (int i = 0; i < 500; i++) void'(brl_tb.u_lookup.post(random_v4_key()));
+  while (brl_tb.u_lookup.pending.size() != 0) @(posedge brl_tb.clk);
+  port_expect_ready = 1'b0;
+  drain();
+  port_watch = 1'b0;
+endtask
+
+// Result fields at their edges: VRF 0 and the largest VRF, next hop 0, priority 0, DSCP
+static task automatic expect_error_result(input acl_key_t key, input bit [3:0] action);
+  bit [15:0] tag;
+  directed_tag++;
+  tag = {1'b1, directed_tag[14:0]};
+  brl_tb.u_sb.result_of_tag.delete(tag);
+  lookup_key(key, tag);
+  while (!brl_tb.u_sb.result_of_tag.exists(tag)) @(posedge brl_tb.clk);
+  if (!brl_tb.u_sb.result_of_tag[tag].error || brl_tb.u_sb.result_of_tag[tag].route != '0 ||
+      brl_tb.u_sb.result_of_tag[tag].acl.acl_hit || brl_tb.u_sb.result_of_tag[tag].acl.rule != 0 ||
+      brl_tb.u_sb.result_of_tag[tag].acl.action != action)
+    fail($sformatf("VRF %0d fam %0d out of range gave %s", key.vrf, key.fam,
+                   brl_tb.u_sb.answer_text(brl_tb.u_sb.result_of_tag[tag])));
+endtask
+
+static task automatic test_lookup_fields();
+  bit [127:0] v6_host;
+  bit [11:0] top;
+  acl_key_t key;
+  acl_key_t probe;
+  acl_mask_t catch_all;
+  bit [11:0] far_vrfs[$];
+
+  start();
+  reg_write(REG_CONTROL, 32'hA);
+  top = 12'(NUM_VRF - 1);
+  v6_host = 128'h2001_0db8_0000_0001_0000_0000_0000_00F0;
+
+  // Routes whose next hop is 0, in VRF 0 and the largest VRF
+  route_add(.vrf(0), .pfx('0), .len(0), .nh(20'h00000));
+  route_add(.vrf(0), .pfx('0), .len(0), .nh(20'hFFFFF), .fam(V6));
+  route_add(.vrf(0), .pfx(v4(10, 0, 0, 0)), .len(8), .nh(20'h00008));
+  route_add(.vrf(top), .pfx(v4(10, 1, 2, 3)), .len(32), .nh(20'h00000));
+  route_add(.vrf(top), .pfx('0), .len(0), .nh(20'h00001));
+  route_add(.vrf(top), .pfx(v6_host), .len(128), .nh(20'h00000), .fam(V6));
+  route_add(.vrf(top), .pfx(v6_host), .len(64), .nh(20'hFFFFF), .fam(V6));
+  wait_commands();
+  expect_route(0, V4, random_addr(), 1, 20'h00000, 0);
+  expect_route(0, V4, v4(10, 5, 5, 5), 1, 20'h00008, 8);
+  expect_route(0, V6, random_addr(), 1, 20'hFFFFF, 0);
+  expect_route(1, V4, v4(10, 5, 5, 5), 0, 0, 0);
+  expect_route(1, V6, random_addr(), 0, 0, 0);
+  expect_route(top, V4, v4(10, 1, 2, 3), 1, 20'h00000, 32);
+  expect_route(top, V4, v4(10, 1, 2, 2), 1, 20'h00001, 0);
+  expect_route(top, V6, v6_host, 1, 20'h00000, 128);
+  expect_route(top, V6, v6_host ^ 128'h1, 1, 20'hFFFFF, 64);
+  expect_route(top, V6, ~v6_host, 0, 0, 0);
+  expect_route(top - 1, V4, v4(10, 1, 2, 3), 0, 0, 0);
+
+  // Route lookups ignore DSCP
+  for (int dscp = 0; dscp < 64; dscp++) begin
+    lookup(.vrf(0), .fam(V4), .dst(v4(10, 1, 1, 1)), .dscp(6'(dscp)));
+    lookup(.vrf(top), .fam(V6), .dst(v6_host), .dscp(6'(dscp)));
+  end
+
+  // Catch-all IPv4 rule of priority 0, rule 0 and action 0 in the last tuple
+  catch_all = make_mask(0, 0, 0, 0, 0, 0, 0);
+  key = random_v4_key();
+  acl_stage(.tuple(NUM_TUPLES - 1), .key(key), .mask(catch_all), .prio(0), .rule(0), .action(0));
+  acl_commit();
+  wait_commands();
+  probe = random_v4_key();
+  expect_acl(probe, 1, 0, 0);
+  probe.vrf = 0;
+  expect_acl(probe, 1, 0, 0);
+  probe.vrf = top;
+  expect_acl(probe, 1, 0, 0);
+  probe = make_key(0, V6, random_addr(), random_addr(), 1, 2, 3, 4);
+  expect_acl(probe, 0, 0, 4'hA);
+
+  // The IPv6 catch-all, then each family keeps to its own rule
+  key = make_key(7, V6, random_addr(), random_addr(), 9, 9, 9, 9);
+  acl_stage(.tuple(NUM_TUPLES - 2), .key(key), .mask(catch_all), .prio(0), .rule(16'hFFFF),
+            .action(4'hF));
+  acl_commit();
+  wait_commands();
+  expect_acl(probe, 1, 16'hFFFF, 4'hF);
+  probe.vrf = top;
+  expect_acl(probe, 1, 16'hFFFF, 4'hF);
+  expect_acl(random_v4_key(), 1, 0, 0);
+
+  // Out-of-range VRFs miss everything, even the catch-alls and the routes of VRF 0
+  far_vrfs = {12'hFFF, 12'h800};
+  if (NUM_VRF < 4096) begin
+    far_vrfs.push_back(12'(NUM_VRF));
+    far_vrfs.push_back(12'(2 * NUM_VRF - 1));
+    far_vrfs.push_back(12'(NUM_VRF + 1));
+  end
+  foreach (far_vrfs[i]) begin
+    if (far_vrfs[i] < NUM_VRF) continue;
+    probe = random_v4_key();
+    probe.vrf = far_vrfs[i];
+    expect_error_result(probe, 4'hA);
+    probe.fam = V6;
+    probe.dst = v6_host;
+    expect_error_result(probe, 4'hA);
+  end
+  if (NUM_VRF == 4096) $display("lookup_fields: every 12-bit VRF is in range in this build");
+
+  // DSCP compared only where the tuple asks for it
+  key = random_v4_key();
+  key.dscp = 46;
+  acl_stage(.tuple(1), .key(key), .mask(make_mask(0, 0, 0, 0, 0, 0, 1)), .prio(10), .rule(16'h0046),
+            .action(4));
+  acl_commit();
+  wait_commands();
+  for (int dscp = 0; dscp < 64; dscp++) begin
+    probe = random_v4_key();
+    probe.dscp = 6'(dscp);
+    lookup_key(probe);
+  end
+  probe.dscp = 46;
+  expect_acl(probe, 1, 16'h0046, 4);
+  probe.dscp = 47;
+  expect_acl(probe, 1, 0, 0);
+
+  // Equal priorities across tuples go to the lowest tuple, however many tie
+  key = make_key(5, V4, v4(172, 16, 1, 1), v4(192, 168, 2, 2), 1000, 443, 6, 0);
+  for (int tuple = 2; tuple < NUM_TUPLES - 2; tuple++)
+    acl_stage(.tuple(tuple), .key(key), .mask(make_mask(1, 8 + tuple, 16 + tuple, 0, 16, 1, 0)),
+              .prio(500), .rule(16'(16'h0100 + tuple)), .action(4'(tuple)));
+  acl_commit();
+  wait_commands();
+  expect_acl(key, 1, 16'h0102, 2);
+  acl_stage_del(.tuple(2), .key(key), .mask(make_mask(1, 10, 18, 0, 16, 1, 0)));
+  acl_commit();
+  wait_commands();
+  expect_acl(key, 1, 16'h0103, 3);
+  acl_stage(.tuple(NUM_TUPLES - 3), .key(key), .mask(make_mask(1, 8 + NUM_TUPLES - 3,
+                                                               16 + NUM_TUPLES - 3, 0, 16, 1, 0)),
+            .prio(501), .rule(16'h0001), .action(1));
+  seq_duplicate_check();
+  acl_stage(.tuple(0), .key(key), .mask(make_mask(1, 32, 32, 16, 16, 1, 1)), .prio(500),
+            .rule(16'h0000), .action(9));
+  acl_commit();
+  wait_commands();
+  expect_acl(key, 1, 16'h0000, 9);
+  probe = key;
+  probe.src[127:32] = '1;
+  probe.dst[127:32] = {3{$urandom()}};
+  expect_acl(probe, 1, 16'h0000, 9);
+  probe.dscp = 1;
+  expect_acl(probe, 1, 16'h0103, 3);
+  probe.vrf = 6;
+  expect_acl(probe, 1, 0, 0);
+endtask
+
+// A stage add of a key the staged version holds is a duplicate, whatever its priority
+static task automatic seq_duplicate_check();
+  int seq;
+  seq = last_seq();
+  expect_status(seq, ST_DUPLICATE, "stage add of a staged key with a new priority");
+endtask
+
+// Every completion code in one burst, and a node bank filled to table full
+static task automatic test_cpl_all_codes();
+  acl_mask_t mask;
+  int rule_index;
+  bit done;
+  int first_seq;
+  bit [127:0] beats[$];
+  bit [31:0] data;
+
+  start();
+  port_watch_start();
+  port_keep_counts = 1'b0;
+  read_bank_sizes();
+  brl_tb.u_sb.full_allowed = 1'b1;
+  brl_tb.u_cmd.gap_max = 0;
+  brl_tb.u_cmd.cpl_ready_percent = 100;
+  brl_tb.u_lookup.load_percent = 60;
+  stream_stop = 1'b0;
+  fork
+    lookup_stream();
+  join_none
+
+  // Tuple 0 filled until it answers table full
+  mask = make_mask(1, 32, 32, 16, 16, 1, 1);
+  rule_index = 1;
+  while (brl_tb.u_sb.full_count == 0 && rule_index < 8 * RATED_RULES_PER_TUPLE) begin
+    repeat (16) begin
+      acl_stage(.tuple(0), .key(random_v4_key()), .mask(mask), .prio(16'($urandom())),
+                .rule(16'(rule_index)), .action(4'($urandom())));
+      rule_index++;
+    end
+    wait_commands();
+  end
+  $display("cpl_all_codes: first table full after %0d adds to tuple 0", rule_index - 1);
+  if (brl_tb.u_sb.full_count == 0) fail("tuple 0 never answered table full");
+
+  // One burst with the completions held, released back to back
+  done = 1'b0;
+  for (int attempt = 0; attempt < 8 && !done; attempt++) begin
+    bit [4:0] seen;
+    acl_key_t key;
+    key = random_v4_key();
+    wait_commands();
+    brl_tb.u_cmd.cpl_ready_percent = 0;
+    first_seq = last_seq() + 1;
+    post_command(route_request(OP_ROUTE_ADD, 3, v4(10, 3, 8'(attempt), 0), 24, 20'h00300, V4));
+    post_command(route_request(OP_ROUTE_ADD, 3, v4(10, 3, 8'(attempt), 0), 24, 20'h00301, V4));
+    post_command(route_request(OP_ROUTE_DEL, 3, v4(10, 4, 8'(attempt), 0), 24, 0, V4));
+    repeat (4)
+    post_command(acl_request(OP_ACL_ADD, 0, random_v4_key(), mask, 16'($urandom()),
+                             16'(rule_index++), 1));
+    post_command(acl_request(OP_ACL_ADD, 0, key, mask, 1, 16'(rule_index++), 1));
+    post_command(acl_request(OP_ACL_DEL, 0, random_v4_key(), mask, 0, 0, 0));
+    post_command(route_request(OP_ROUTE_ADD, 3, v4(10, 3, 0, 0), 33, 20'h00302, V4));
+    good_beats(beats, OP_ROUTE_ADD, 16'(16'hC000 + attempt));
+    void'(beats.pop_back());
+    post_raw(beats);
+    post_command(acl_request(OP_ACL_COMMIT, 0, key, mask, 0, 0, 0));
+    while (command_requests.size() != 0 && port_clock - port_last_cmd_beat < 3000)
+      @(posedge brl_tb.clk);
+    if (command_requests.size() != 0)
+      $display("cpl_all_codes: command port stalled with %0d commands of the burst waiting",
+               command_requests.size());
+    repeat (2000) @(posedge brl_tb.clk);
+    brl_tb.u_cmd.cpl_ready_percent = 100;
+    wait_commands();
+    seen = '0;
+    for (int seq = first_seq; seq <= last_seq(); seq++) seen[brl_tb.u_sb.status_of_seq[seq]] = 1'b1;
+    $display("cpl_all_codes: burst %0d gave status set %05b", attempt, seen);
+    done = (seen == 5'b11111);
+  end
+  if (!done) fail("no burst held every completion code");
+  reg_expect(REG_LAST_ERROR, {4'b0, last_error}, "LAST_ERROR after the burst");
+  reg_expect(REG_CPL_OK, status_count[ST_OK], "CPL_OK");
+  reg_expect(REG_CPL_FULL, status_count[ST_FULL], "CPL_FULL");
+  reg_expect(REG_CPL_NOTFOUND, status_count[ST_NOT_FOUND], "CPL_NOTFOUND");
+  reg_expect(REG_CPL_DUPLICATE, status_count[ST_DUPLICATE], "CPL_DUPLICATE");
+  reg_expect(REG_CPL_INVALID, status_count[ST_INVALID], "CPL_INVALID");
+  stream_stop = 1'b1;
+  drain();
+
+  // Level-0 bank filled with one node per VRF and family. Only the small build has fewer
+  // level-0 words than VRFs and families, so the large build stops here.
+  if (2 * NUM_VRF > NODE_BANK_WORDS[0] - NODE_RESERVE) begin
+    int fulls;
+    int added;
+    acl_key_t added_keys[$];
+    brl_tb.u_sb.full_packing_check = 1'b1;
+    fulls = 0;
+    added = 0;
+    for (int pair = 0; pair < 2 * NUM_VRF && fulls < 3; pair++) begin
+      bit [11:0] vrf;
+      bit fam;
+      bit [127:0] pfx;
+      bit [31:0] level0;
+      bit [31:0] result_class;
+      bit [31:0] free_before[RESULT_BANK+1];
+      int seq;
+      vrf = 12'(pair / 2);
+      fam = 1'(pair % 2);
+      pfx = fam ? (128'hA << 124) : v4(8'hA0, 0, 0, 0);
+      if (trie_has(trie_node(vrf, fam, 0, norm_addr(fam, pfx)))) continue;
+      wait_engines_idle();
+      reg_read(REG_LARGEST_CLASS, level0);
+      reg_read(REG_LARGEST_CLASS + 12'h40, result_class);
+      if (level0 == 0)
+        for (int bank = 0; bank <= RESULT_BANK; bank++)
+        reg_read(REG_FREE_WORDS + 12'(4 * bank), free_before[bank]);
+      route_add(.vrf(vrf), .pfx(pfx), .len(4), .nh(20'(pair)), .fam(fam));
+      seq = last_seq();
+      while (brl_tb.u_sb.completed_seq < seq) @(posedge brl_tb.clk);
+      if (brl_tb.u_sb.status_of_seq[seq] == ST_OK) begin
+        added++;
+        added_keys.push_back(make_key(vrf, fam, '0, pfx, 0, 0, 0, 0));
+        if (level0 == 0 || result_class == 0)
+          fail($sformatf("add of a level-0 node answered ok with LARGEST_CLASS %0d and %0d", level0,
+                         result_class));
+      end else begin
+        fulls++;
+        check_equal("status of an add into a full level-0 bank", brl_tb.u_sb.status_of_seq[seq],
+                    ST_FULL);
+        if (level0 != 0 && result_class != 0)
+          fail($sformatf("table full with LARGEST_CLASS %0d in level 0 and %0d in results", level0,
+                         result_class));
+        if (level0 == 0) begin
+          wait_engines_idle();
+          for (int bank = 0; bank <= RESULT_BANK; bank++) begin
+            reg_read(REG_FREE_WORDS + 12'(4 * bank), data);
+            if (data != free_before[bank])
+              fail($sformatf("FREE_WORDS[%0d] moved from %0d to %0d over a table full", bank,
+                             free_before[bank], data));
+          end
+          check_equal("level-0 free words when full", free_before[0], NODE_RESERVE);
+        end
+        expect_route(vrf, fam, pfx, 0, 0, 0);
+      end
+    end
+    $display("cpl_all_codes: %0d level-0 nodes added, then %0d table full answers", added, fulls);
+    if (fulls == 0) fail("the level-0 bank never answered table full");
+    check_bank_words("level 0 full");
+
+    // Deletes never answer table full, and the bank comes back whole
+    foreach (added_keys[i])
+    route_del(.vrf(added_keys[i].vrf), .pfx(added_keys[i].dst), .len(4), .fam(added_keys[i].fam));
+    wait_engines_idle();
+    check_bank_words("level-0 nodes deleted");
+    reg_expect(REG_LARGEST_CLASS, PAGE_GRANULES, "LARGEST_CLASS[0] after the deletes");
+    check_equal("deletes answered table full", status_count[ST_FULL], brl_tb.u_sb.full_count);
+  end else begin
+    $display("cpl_all_codes: level-0 fill not run, the bank holds every VRF and family here");
+  end
+  port_watch = 1'b0;
+endtask
