@@ -574,6 +574,10 @@ module brl_tests;
   `BRL_TEST(result_credits)
   `BRL_TEST(lookup_fields)
   `BRL_TEST(cpl_all_codes)
+  `BRL_TEST(reset_ports)
+  `BRL_TEST(init_ready_edge)
+  `BRL_TEST(cmd_tags)
+  `BRL_TEST(counter_clear_edge)
 
 `undef BRL_TEST
 

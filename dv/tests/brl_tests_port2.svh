@@ -32,9 +32,12 @@ static longint port_accepts[$];
 static longint port_last_result;
 static longint port_last_accept;
 static longint port_last_cmd_beat;
+static longint port_last_cpl;
 static int port_outstanding;
 static int port_outstanding_max;
 static int port_ready_low_run;
+static longint port_first_req_ready;
+static longint port_first_cmd_ready;
 static bit port_expect_ready;
 static int port_ready_checked;
 static bit port_latency_rule;
@@ -107,7 +110,14 @@ static task automatic port_monitor();
       port_beats.delete();
       port_outstanding = 0;
       port_last_result = -1;
+      port_first_req_ready = -1;
+      port_first_cmd_ready = -1;
     end else begin
+      if (brl_tb.req_ready && port_first_req_ready < 0) port_first_req_ready = port_clock;
+      if (brl_tb.cmd_tready && port_first_cmd_ready < 0) port_first_cmd_ready = port_clock;
+
+      if (brl_tb.cpl_tvalid && brl_tb.cpl_tready) port_last_cpl = port_clock;
+
       // Command framing seen at the port
       if (beat) begin
         port_last_cmd_beat = port_clock;
@@ -171,9 +181,12 @@ static task automatic port_watch_start();
   port_last_result = -1;
   port_last_accept = -1;
   port_last_cmd_beat = 0;
+  port_last_cpl = -1;
   port_outstanding = 0;
   port_outstanding_max = 0;
   port_ready_low_run = 0;
+  port_first_req_ready = -1;
+  port_first_cmd_ready = -1;
   port_expect_ready = 1'b0;
   port_ready_checked = 0;
   port_latency_rule = 1'b0;
@@ -425,8 +438,6 @@ static task automatic test_axil_timing();
   longint valid_clock;
   longint accept_clock;
   bit [11:0] unlisted[$];
-  int offsets[$];
-  int counted[$];
 
   start();
   port_watch_start();
@@ -569,6 +580,8 @@ static task automatic test_axil_timing();
     bit [31:0] aligned;
     read_quiet(unlisted[i] & 12'hFFC, aligned);
     read_quiet(unlisted[i], data);
+    $display("axil_timing: read of 0x%03h gave 0x%08h, 0x%03h holds 0x%08h", unlisted[i], data,
+             unlisted[i] & 12'hFFC, aligned);
     if (data != 0 && data != aligned)
       fail($sformatf(
            "unaligned read of 0x%03h gave 0x%08h, neither zero nor 0x%08h", unlisted[i], data, aligned
@@ -605,53 +618,98 @@ static task automatic test_axil_timing();
   reg_expect(REG_CPL_NOTFOUND, 0, "CPL_NOTFOUND after a clear");
   if (last_error == 0) fail("no error for LAST_ERROR to keep");
 
-  // One lookup swept across the counter clear. Accepted at or before the clock the write is
-  // accepted it is cleared, accepted once bvalid is seen it is counted.
+  port_watch = 1'b0;
+endtask
+
+// A lookup and a completion in one clock, swept across a counter clear. The clear has one clock,
+// so both must fall on the same side of it.
+static task automatic test_counter_clear_edge();
+  bit [31:0] lookups;
+  bit [31:0] notfound;
+  bit [1:0] resp;
+  longint accept_clock;
+  longint valid_clock;
+  int offsets[$];
+  int lookups_counted[$];
+  int completions_counted[$];
+  string line;
+
+  start();
+  port_watch_start();
   brl_tb.u_lookup.load_percent = 100;
   brl_tb.u_lookup.res_ready_percent = 100;
+  brl_tb.u_cmd.gap_max = 0;
   for (int trial = 0; trial < 16; trial++) begin
     int lead;
     int lag;
-    longint lookup_clock;
+    longint event_clock;
+
+    // One not-found completion waiting
+    brl_tb.u_cmd.cpl_ready_percent = 0;
+    route_del(.vrf(3), .pfx(v4(10, 3, 0, 0)), .len(16));
+    repeat (400) @(posedge brl_tb.clk);
+    if (!brl_tb.cpl_tvalid) fail("no completion waiting for the clear");
+
+    // Clear written lead clocks in, completion and lookup taken together lag clocks in
     lead = (trial < 6) ? 6 - trial : 0;
     lag  = (trial < 6) ? 0 : trial - 6;
     fork
       begin
         repeat (lead) @(posedge brl_tb.clk);
-        timed_write(REG_CONTROL, {control[31:9], 1'b1, control[7:0]}, 4'h3, 0, 0, 0, resp,
-                    accept_clock, valid_clock);
+        timed_write(REG_CONTROL, 32'h0000_0100, 4'h2, 0, 0, 0, resp, accept_clock, valid_clock);
       end
       begin
         repeat (lag) @(posedge brl_tb.clk);
         #(PORT_SKEW);
+        brl_tb.u_cmd.cpl_ready_percent = 100;
+        @(posedge brl_tb.clk);
+        #(PORT_SKEW);
+        brl_tb.u_cmd.cpl_ready_percent = 0;
         void'(brl_tb.u_lookup.post(random_v4_key()));
       end
     join
-    control_written({control[31:9], 1'b1, control[7:0]}, 4'h3);
+    check_equal("CONTROL clear response", resp, 2'b00);
+    control_written(32'h0000_0100, 4'h2);
+    wait_commands();
     drain();
-    lookup_clock = port_last_accept;
-    read_quiet(REG_LOOKUPS, data);
-    offsets.push_back(int'(lookup_clock - accept_clock));
-    counted.push_back(int'(data));
-    if (data > 1) fail($sformatf("LOOKUPS reads %0d after a clear and one lookup", data));
-    if (lookup_clock <= accept_clock && data != 0)
-      fail($sformatf("lookup %0d clocks before the clear write was accepted was counted",
-                     accept_clock - lookup_clock));
-    if (lookup_clock >= valid_clock && data != 1)
-      fail($sformatf("lookup %0d clocks after bvalid was not counted", lookup_clock - valid_clock));
+    if (port_last_cpl != port_last_accept)
+      fail($sformatf("completion in clock %0d and lookup in clock %0d, not one clock",
+                     port_last_cpl, port_last_accept));
+    event_clock = port_last_cpl;
+    read_quiet(REG_LOOKUPS, lookups);
+    read_quiet(REG_CPL_NOTFOUND, notfound);
+    offsets.push_back(int'(event_clock - accept_clock));
+    lookups_counted.push_back(int'(lookups));
+    completions_counted.push_back(int'(notfound));
+
+    if (lookups > 1 || notfound > 1)
+      fail($sformatf("LOOKUPS %0d and CPL_NOTFOUND %0d after a clear and one event each", lookups,
+                     notfound));
+    if (event_clock <= accept_clock && (lookups != 0 || notfound != 0))
+      fail($sformatf("events %0d clocks before the clear write was accepted were counted",
+                     accept_clock - event_clock));
+    if (event_clock >= valid_clock && (lookups != 1 || notfound != 1))
+      fail($sformatf("events %0d clocks after bvalid were not counted", event_clock - valid_clock));
+    if (lookups != notfound)
+      fail($sformatf(
+           "lookup and completion in one clock, %0d after the clear write was accepted: LOOKUPS %0d, CPL_NOTFOUND %0d",
+           event_clock - accept_clock,
+           lookups,
+           notfound
+           ));
   end
+
+  // Once counted, every later offset is counted too
   foreach (offsets[i])
   foreach (offsets[j])
-  if (offsets[i] < offsets[j] && counted[i] > counted[j])
-    fail($sformatf(
-         "lookup %0d clocks from the clear counted, one at %0d not", offsets[i], offsets[j]
-         ));
-  begin
-    string line;
-    line = "";
-    foreach (offsets[i]) line = {line, $sformatf(" %0d:%0d", offsets[i], counted[i])};
-    $display("axil_timing: lookup clock from the clear write and its count:%s", line);
-  end
+  if (offsets[i] < offsets[j] &&
+      (lookups_counted[i] > lookups_counted[j] || completions_counted[i] > completions_counted[j]))
+    fail($sformatf("events %0d clocks from the clear counted, events at %0d not", offsets[i],
+                   offsets[j]));
+  line = "";
+  foreach (offsets[i])
+  line = {line, $sformatf(" %0d:%0d/%0d", offsets[i], lookups_counted[i], completions_counted[i])};
+  $display("counter_clear_edge: clock from the clear write, LOOKUPS/CPL_NOTFOUND:%s", line);
   port_watch = 1'b0;
 endtask
 
@@ -1481,4 +1539,253 @@ static task automatic test_cpl_all_codes();
     $display("cpl_all_codes: level-0 fill not run, the bank holds every VRF and family here");
   end
   port_watch = 1'b0;
+endtask
+
+// Register master signals back to idle, as after a reset
+static function automatic void axil_master_idle();
+  brl_tb.u_axil.axil_awvalid = 1'b0;
+  brl_tb.u_axil.axil_wvalid  = 1'b0;
+  brl_tb.u_axil.axil_arvalid = 1'b0;
+  brl_tb.u_axil.axil_bready  = 1'b0;
+  brl_tb.u_axil.axil_rready  = 1'b0;
+endfunction
+
+// Presents a write's address, data or both and waits up to 20 clocks. A channel not yet taken
+// stays valid, as a master must keep it until a reset.
+static task automatic write_channels(input bit [11:0] addr, input bit [31:0] data,
+                                     input bit with_address, input bit with_data,
+                                     output bit address_taken, output bit data_taken);
+  address_taken = 1'b0;
+  data_taken = 1'b0;
+  #(PORT_SKEW);
+  brl_tb.u_axil.axil_bready = 1'b0;
+  if (with_address) begin
+    brl_tb.u_axil.axil_awvalid = 1'b1;
+    brl_tb.u_axil.axil_awaddr  = addr;
+  end
+  if (with_data) begin
+    brl_tb.u_axil.axil_wvalid = 1'b1;
+    brl_tb.u_axil.axil_wdata  = data;
+    brl_tb.u_axil.axil_wstrb  = 4'hF;
+  end
+  repeat (20) begin
+    bit address_now;
+    bit data_now;
+    @(posedge brl_tb.clk);
+    address_now = brl_tb.axil_awvalid && brl_tb.axil_awready;
+    data_now = brl_tb.axil_wvalid && brl_tb.axil_wready;
+    #(PORT_SKEW);
+    if (address_now) begin
+      address_taken = 1'b1;
+      brl_tb.u_axil.axil_awvalid = 1'b0;
+    end
+    if (data_now) begin
+      data_taken = 1'b1;
+      brl_tb.u_axil.axil_wvalid = 1'b0;
+    end
+  end
+endtask
+
+static task automatic reset_now(input int clocks);
+  brl_tb.reset_assert();
+  axil_master_idle();
+  repeat (clocks) @(posedge brl_tb.clk);
+  brl_tb.reset_release();
+endtask
+
+// Commands queued with completions held, until the command port stops taking beats
+static task automatic backlog_until_stalled(input int commands, output int accepted);
+  int first;
+  first = brl_tb.u_sb.accepted_seq;
+  brl_tb.u_cmd.cpl_ready_percent = 0;
+  for (int i = 0; i < commands; i++) begin
+    acl_key_t key;
+    key = random_v4_key();
+    post_command(route_request(OP_ROUTE_ADD, key.vrf, key.dst, realistic_len(V4), 20'(i), V4));
+  end
+  @(posedge brl_tb.clk);
+  #(PORT_SKEW);
+  while (port_clock - port_last_cmd_beat < 1000 || port_first_cmd_ready < 0) begin
+    if (command_requests.size() == 0) break;
+    @(posedge brl_tb.clk);
+    #(PORT_SKEW);
+  end
+  accepted = brl_tb.u_sb.accepted_seq - first;
+  if (command_requests.size() == 0)
+    fail($sformatf("all %0d commands were taken with no completion out", commands));
+endtask
+
+// Reset with results, completions and register responses held, then every port starts clean
+static task automatic test_reset_ports();
+  int capacity_before;
+  int capacity_after;
+  int commands_before;
+  int commands_after;
+  int waited;
+  bit address_taken;
+  bit data_taken;
+  bit [127:0] beats[$];
+  int seq;
+
+  start();
+  port_watch_start();
+  port_keep_counts = 1'b0;
+  brl_tb.u_cmd.gap_max = 0;
+  brl_tb.u_lookup.load_percent = 100;
+
+  // Result FIFO full, command port stalled, a write response and read data held
+  hold_until_stalled("before reset", capacity_before);
+  backlog_until_stalled(40, commands_before);
+  write_channels(REG_CONTROL, 32'h7, 1'b1, 1'b1, address_taken, data_taken);
+  if (!address_taken || !data_taken) fail("CONTROL write not taken before the reset");
+  #(PORT_SKEW);
+  brl_tb.u_axil.axil_arvalid = 1'b1;
+  brl_tb.u_axil.axil_araddr  = REG_ID;
+  waited = 0;
+  while (!(brl_tb.axil_bvalid && brl_tb.axil_rvalid) && waited < 50) begin
+    @(posedge brl_tb.clk);
+    #(PORT_SKEW);
+    if (brl_tb.axil_arready) brl_tb.u_axil.axil_arvalid = 1'b0;
+    waited++;
+  end
+  if (!brl_tb.axil_bvalid || !brl_tb.axil_rvalid)
+    fail("register responses were not both waiting before the reset");
+  if (!brl_tb.res_valid || !brl_tb.cpl_tvalid) fail("result or completion not waiting before the reset");
+  $display("reset_ports: %0d results and %0d commands held when the reset came", capacity_before,
+           commands_before);
+
+  // Nothing from before the reset comes back
+  reset_now(6);
+  seq = brl_tb.u_sb.accepted_seq;
+  for (int i = 0; i < 300; i++) begin
+    @(posedge brl_tb.clk);
+    if (brl_tb.axil_bvalid || brl_tb.axil_rvalid)
+      fail($sformatf("register response %0d clocks after the reset with no request", i));
+    if (brl_tb.res_valid || brl_tb.cpl_tvalid)
+      fail($sformatf("result or completion %0d clocks after the reset", i));
+  end
+  wait_init();
+
+  // Credits and command space come back whole
+  hold_until_stalled("after reset", capacity_after);
+  check_equal("results held after the reset", capacity_after, capacity_before);
+  backlog_until_stalled(0, commands_after);
+  commands_after = brl_tb.u_sb.accepted_seq - seq;
+  check_equal("commands taken after the reset", commands_after, commands_before);
+  brl_tb.u_lookup.res_ready_percent = 100;
+  brl_tb.u_cmd.cpl_ready_percent = 100;
+  wait_commands();
+  drain();
+  check_route_counts();
+
+  // A write address taken alone must not pair with the data of a later write
+  write_channels(REG_CONTROL, 32'h0, 1'b1, 1'b0, address_taken, data_taken);
+  if (!address_taken) fail("write address alone was not taken");
+  reset_now(4);
+  wait_init();
+  reg_write(REG_ID, 32'h5);
+  reg_expect(REG_CONTROL, 0, "CONTROL after a reset cut a write at its address");
+
+  // Likewise write data presented alone
+  write_channels(REG_CONTROL, 32'hC, 1'b0, 1'b1, address_taken, data_taken);
+  reset_now(4);
+  wait_init();
+  reg_write(REG_CONTROL, 32'h3);
+  reg_expect(REG_CONTROL, 3, "CONTROL after a reset cut a write at its data");
+  reg_write(REG_ID, 32'h0);
+  reg_expect(REG_CONTROL, 3, "CONTROL after a refused write");
+
+  // A reset in the middle of a long packet, then a good command
+  good_beats(beats, OP_ROUTE_DEL, 16'hD000);
+  repeat (300) beats.push_back({4{$urandom()}});
+  post_raw(beats);
+  repeat (100) @(posedge brl_tb.clk);
+  if (brl_tb.u_sb.packet_beats.size() == 0) fail("the long packet was not under way at the reset");
+  reset_now(3);
+  wait_init();
+  wait_commands();
+  route_add(.vrf(4), .pfx(v4(10, 4, 0, 0)), .len(16), .nh(20'h00416));
+  seq = last_seq();
+  expect_status(seq, ST_OK, "route add after a reset cut a long packet");
+  expect_route(4, V4, v4(10, 4, 7, 7), 1, 20'h00416, 16);
+  port_watch = 1'b0;
+endtask
+
+// Ready outputs against STATUS bit 0 while the tables are cleared after a reset
+static task automatic test_init_ready_edge();
+  bit [31:0] data;
+  bit [1:0] resp;
+  longint address_clock;
+  longint valid_clock;
+  longint last_zero;
+  longint first_one;
+  int seq;
+
+  start();
+  port_watch_start();
+  port_keep_counts = 1'b0;
+  brl_tb.u_cmd.gap_max = 0;
+  brl_tb.u_lookup.load_percent = 100;
+  for (int round = 0; round < 3; round++) begin
+    brl_tb.reset_pulse(3 + round);
+    seq = brl_tb.u_sb.accepted_seq;
+    void'(brl_tb.u_lookup.post(make_key(4, V4, 0, v4(10, 4, 1, 1), 0, 0, 0, 0), 16'hFFFF));
+    post_command(route_request(OP_ROUTE_ADD, 4, v4(10, 4, 0, 0), 16, 20'(round), V4));
+    last_zero = -1;
+    first_one = -1;
+    while (first_one < 0 && port_clock < 200_000) begin
+      timed_read(REG_STATUS, 0, data, resp, address_clock, valid_clock);
+      if (resp != 2'b00) fail($sformatf("STATUS read during initialization answered %0d", resp));
+      if (data[0]) first_one = valid_clock;
+      else last_zero = address_clock;
+    end
+    $display(
+        "init_ready_edge: STATUS read 0 with its address in clock %0d and 1 in clock %0d, req_ready from %0d, cmd_tready from %0d",
+        last_zero, first_one, port_first_req_ready, port_first_cmd_ready);
+    if (first_one < 0) fail("STATUS bit 0 never read 1");
+    if (port_first_req_ready < 0 || port_first_req_ready > first_one)
+      fail("req_ready still low once STATUS bit 0 read 1");
+    if (port_first_cmd_ready < 0 || port_first_cmd_ready > first_one)
+      fail("cmd_tready still low once STATUS bit 0 read 1");
+    if (port_first_req_ready >= 0 && port_first_req_ready <= last_zero)
+      fail("req_ready high while STATUS bit 0 still read 0");
+    if (port_first_cmd_ready >= 0 && port_first_cmd_ready <= last_zero)
+      fail("cmd_tready high while STATUS bit 0 still read 0");
+    wait_commands();
+    expect_status(seq + 1, ST_OK, "route add waiting through initialization");
+    drain();
+  end
+  port_watch = 1'b0;
+endtask
+
+// Command tags at 0 and 0xFFFF, through completions and LAST_ERROR
+static task automatic test_cmd_tags();
+  bit [127:0] beats[$];
+  bit [15:0] tags[$];
+  int seq;
+
+  start();
+  tags = {16'h0000, 16'hFFFF, 16'h0000, 16'h8000, 16'hFFFF};
+  brl_tb.u_cmd.gap_max = 0;
+  brl_tb.u_cmd.cpl_ready_percent = 50;
+  foreach (tags[i]) begin
+    build_route(beats, OP_ROUTE_ADD, tags[i], 31, V4, 24, v4(10, 31, 8'(i), 0), 20'(i));
+    send_raw(beats);
+    build_route(beats, OP_ROUTE_DEL, tags[i], 31, V4, 24, v4(10, 32, 8'(i), 0), 0);
+    send_raw(beats);
+    seq = last_seq();
+    expect_status(seq, ST_NOT_FOUND, "delete of an absent route");
+    reg_expect(REG_LAST_ERROR, {4'b0, ST_NOT_FOUND, OP_ROUTE_DEL, tags[i]}, "LAST_ERROR");
+    beats = {128'h0};
+    beats[0][7:0] = 8'hFF;
+    beats[0][23:8] = tags[i];
+    send_raw(beats);
+    beats[0][7:0] = OP_ACL_COMMIT;
+    send_raw(beats);
+    wait_commands();
+    reg_expect(REG_LAST_ERROR, {4'b0, ST_INVALID, 8'hFF, tags[i]}, "LAST_ERROR");
+  end
+  expect_route(31, V4, v4(10, 31, 1, 1), 1, 20'(1), 24);
+  reg_expect(REG_CPL_OK, status_count[ST_OK], "CPL_OK");
+  reg_expect(REG_CPL_INVALID, status_count[ST_INVALID], "CPL_INVALID");
 endtask
