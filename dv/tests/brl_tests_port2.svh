@@ -1,4 +1,4 @@
-// Port rule tests: register timing, command backlog and framing, result credits, field corners
+// Top-level tests at the register, command, lookup and result ports
 
 localparam realtime PORT_SKEW = 0.1ns;
 localparam int RING_CLOCKS = 256;
@@ -48,8 +48,7 @@ static int port_malformed_sent;
 static longint snapshot_base;
 static port_counts_t snapshots[$];
 
-static function automatic void count_range(input bit [7:0] opcode, input bit fam, input int len,
-                                           inout int low, inout int high);
+static function automatic void count_range(input bit [7:0] opcode, inout int low, inout int high);
   if (opcode == OP_ROUTE_ADD) high++;
   if (opcode == OP_ROUTE_DEL) low--;
 endfunction
@@ -77,10 +76,10 @@ static function automatic port_counts_t counts_now();
     cmd = brl_tb.u_sb.in_flight[i].cmd;
     if (cmd.invalid) continue;
     if (cmd.opcode != OP_ROUTE_ADD && cmd.opcode != OP_ROUTE_DEL) continue;
-    if (!cmd.fam) count_range(cmd.opcode, cmd.fam, cmd.len, counts.v4_low, counts.v4_high);
+    if (!cmd.fam) count_range(cmd.opcode, counts.v4_low, counts.v4_high);
     else if (cmd.len == 128)
-      count_range(cmd.opcode, cmd.fam, cmd.len, counts.host_low, counts.host_high);
-    else count_range(cmd.opcode, cmd.fam, cmd.len, counts.v6_low, counts.v6_high);
+      count_range(cmd.opcode, counts.host_low, counts.host_high);
+    else count_range(cmd.opcode, counts.v6_low, counts.v6_high);
   end
   return counts;
 endfunction
@@ -1144,7 +1143,7 @@ static task automatic hold_until_stalled(input string what, output int capacity)
     @(posedge brl_tb.clk);
   end
   capacity = port_outstanding;
-  $display("result_credits: %s, %0d results held", what, capacity);
+  $display("%s: %0d results held", what, capacity);
 endtask
 
 static task automatic test_result_credits();
@@ -1364,7 +1363,7 @@ static task automatic test_lookup_fields();
   acl_stage(.tuple(NUM_TUPLES - 3), .key(key), .mask(make_mask(1, 8 + NUM_TUPLES - 3,
                                                                16 + NUM_TUPLES - 3, 0, 16, 1, 0)),
             .prio(501), .rule(16'h0001), .action(1));
-  seq_duplicate_check();
+  expect_status(last_seq(), ST_DUPLICATE, "stage add of a staged key with a new priority");
   acl_stage(.tuple(0), .key(key), .mask(make_mask(1, 32, 32, 16, 16, 1, 1)), .prio(500),
             .rule(16'h0000), .action(9));
   acl_commit();
@@ -1378,13 +1377,6 @@ static task automatic test_lookup_fields();
   expect_acl(probe, 1, 16'h0103, 3);
   probe.vrf = 6;
   expect_acl(probe, 1, 0, 0);
-endtask
-
-// A stage add of a key the staged version holds is a duplicate, whatever its priority
-static task automatic seq_duplicate_check();
-  int seq;
-  seq = last_seq();
-  expect_status(seq, ST_DUPLICATE, "stage add of a staged key with a new priority");
 endtask
 
 // Every completion code in one burst, and a node bank filled to table full
@@ -1409,18 +1401,22 @@ static task automatic test_cpl_all_codes();
     lookup_stream();
   join_none
 
-  // Tuple 0 filled until it answers table full
+  // Tuple 0 filled until half of a group of adds answers table full
   mask = make_mask(1, 32, 32, 16, 16, 1, 1);
   rule_index = 1;
-  while (brl_tb.u_sb.full_count == 0 && rule_index < 8 * RATED_RULES_PER_TUPLE) begin
+  while (rule_index < 8 * RATED_RULES_PER_TUPLE) begin
+    int fulls;
+    fulls = brl_tb.u_sb.full_count;
     repeat (16) begin
       acl_stage(.tuple(0), .key(random_v4_key()), .mask(mask), .prio(16'($urandom())),
                 .rule(16'(rule_index)), .action(4'($urandom())));
       rule_index++;
     end
     wait_commands();
+    if (brl_tb.u_sb.full_count - fulls >= 8) break;
   end
-  $display("cpl_all_codes: first table full after %0d adds to tuple 0", rule_index - 1);
+  $display("cpl_all_codes: tuple 0 took %0d adds, %0d answered table full", rule_index - 1,
+           brl_tb.u_sb.full_count);
   if (brl_tb.u_sb.full_count == 0) fail("tuple 0 never answered table full");
 
   // One burst with the completions held, released back to back
@@ -1467,6 +1463,7 @@ static task automatic test_cpl_all_codes();
   reg_expect(REG_CPL_INVALID, status_count[ST_INVALID], "CPL_INVALID");
   stream_stop = 1'b1;
   drain();
+  check_acl_counts();
 
   // Level-0 bank filled with one node per VRF and family. Only the small build has fewer
   // level-0 words than VRFs and families, so the large build stops here.
