@@ -64,7 +64,7 @@ the test builds) and `make mutants`, and prints the wall time of each step.
 Every test prints `TEST PASSED` or `TEST FAILED`, and each build's run closes
 with a count line. The run includes `hash_columns`, which checks the index columns of the
 ACL and host hashes of every build. A test listed in `dv/tests/known_issues.txt` may fail
-without failing the run. One is listed now, `counter_clear_edge` (see Known issues).
+without failing the run. None is listed now.
 
 ## Measured results
 
@@ -135,13 +135,6 @@ known after reset, and 13 commands and 26 lookups match the model.
 
 ## Known issues
 
-- `counter_clear_edge` fails in both builds. A lookup and a completion taken
-  in the same clock, one clock after the write that clears the counters is
-  accepted, are counted apart, with `LOOKUPS` reading 1 and `CPL_NOTFOUND`
-  reading 0. A clear has one clock, so one of the two counters is a clock off
-  the rule that an event in the clock of a clear is not counted. Events up to
-  the clock the write is accepted are counted by neither, and events two or
-  more clocks later by both.
 - Two units miss their cell budgets in `make synth BUILD=small UNIT=...`
   after two rounds of area work. brl_acl_upd has 51,200 cells against 40K. In
   the synthesis that measured 51,028, the stash took 11,296 of its 13,716
