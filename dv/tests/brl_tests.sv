@@ -545,6 +545,7 @@ module brl_tests;
   `BRL_TEST(init_regs)
   `BRL_TEST(route_directed)
   `BRL_TEST(route_delete_corner)
+  `BRL_TEST(route_full_node)
   `BRL_TEST(route_grow_race)
   `BRL_TEST(v4_v6_host_alias)
   `BRL_TEST(route_random)

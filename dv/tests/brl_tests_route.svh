@@ -386,3 +386,79 @@ static task automatic test_perf_route();
     if (interval > 400.0) fail($sformatf("route command interval %.1f over 400 clocks", interval));
   end
 endtask
+
+// Every prefix of one IPv4 level-1 node and one IPv6 level-15 node, which
+// fills a 30-slot result array, and 16 children under one node of each family,
+// added and deleted in random order under full lookup load
+static task automatic test_route_full_node();
+  bit [127:0] v6_base;
+  bit [127:0] v6_parent;
+  int order[$];
+  int prefixes;
+
+  start();
+  brl_tb.u_lookup.load_percent = 100;
+  brl_tb.u_lookup.res_ready_percent = 90;
+  v6_base = 128'h2001_0db8_4444_5550_0000_0000_0000_0000;
+  v6_parent = 128'h2001_0db8_4444_6600_0000_0000_0000_0000;
+  prefixes = 0;
+  for (int depth = 1; depth <= 4; depth++) prefixes += 1 << depth;
+  fork
+    lookup_stream();
+  join_none
+
+  for (int pass = 0; pass < 2; pass++) begin
+    // Full result arrays
+    order.delete();
+    for (int i = 0; i < prefixes; i++) order.push_back(i);
+    order.shuffle();
+    foreach (order[i]) begin
+      int depth;
+      int value;
+      depth = 1;
+      value = order[i];
+      while (value >= (1 << depth)) begin
+        value -= 1 << depth;
+        depth++;
+      end
+      route_add(.vrf(20), .pfx(v4(8'hA0 | 8'(value << (4 - depth)), 0, 0, 0)), .len(4 + depth),
+                .nh(20'h20000 + 20'(order[i])));
+      route_add(.vrf(20), .pfx(v6_base | (128'(value) << (68 - depth))), .len(60 + depth),
+                .nh(20'h60000 + 20'(order[i])), .fam(V6));
+    end
+
+    // Full child arrays
+    for (int nibble = 0; nibble < 16; nibble++) begin
+      route_add(.vrf(20), .pfx(v4(8'(nibble << 4) | 8'h5, 8'h30, 0, 0)), .len(12),
+                .nh(20'h21000 + 20'(nibble)));
+      route_add(.vrf(20), .pfx(v6_parent | (128'(nibble) << 68)), .len(64),
+                .nh(20'h61000 + 20'(nibble)), .fam(V6));
+    end
+    wait_commands();
+    expect_route(20, V4, v4(8'hA5, 8'h31, 2, 3), 1, 20'h2100A, 12);
+    expect_route(20, V6, v6_parent | (128'h7 << 68) | 128'h5, 1, 20'h61007, 64);
+
+    order.shuffle();
+    foreach (order[i]) begin
+      int depth;
+      int value;
+      depth = 1;
+      value = order[i];
+      while (value >= (1 << depth)) begin
+        value -= 1 << depth;
+        depth++;
+      end
+      route_del(.vrf(20), .pfx(v4(8'hA0 | 8'(value << (4 - depth)), 0, 0, 0)), .len(4 + depth));
+      route_del(.vrf(20), .pfx(v6_base | (128'(value) << (68 - depth))), .len(60 + depth),
+                .fam(V6));
+    end
+    for (int nibble = 15; nibble >= 0; nibble--) begin
+      route_del(.vrf(20), .pfx(v4(8'(nibble << 4) | 8'h5, 8'h30, 0, 0)), .len(12));
+      route_del(.vrf(20), .pfx(v6_parent | (128'(nibble) << 68)), .len(64), .fam(V6));
+    end
+    wait_commands();
+    expect_route(20, V4, v4(8'hA5, 1, 2, 3), 0, 0, 0);
+    expect_route(20, V6, v6_base, 0, 0, 0);
+  end
+  stream_stop = 1'b1;
+endtask
