@@ -171,9 +171,9 @@ module brl_alloc
   logic                            req_pending_q;
   logic                            fallback_q;
   logic                            release_q;
-  logic        [ ALLOC_BANK_W-1:0] rel_bank_q;
-  logic        [  ALLOC_PTR_W-1:0] rel_ptr_q;
-  logic        [ ALLOC_SIZE_W-1:0] rel_size_q;
+  logic        [ ALLOC_BANK_W-1:0] release_bank_q;
+  logic        [  ALLOC_PTR_W-1:0] release_ptr_q;
+  logic        [ ALLOC_SIZE_W-1:0] release_size_q;
   logic        [ ALLOC_BANK_W-1:0] bank;
   logic        [ ALLOC_SIZE_W-1:0] size;
   logic                            req_accept;
@@ -296,11 +296,11 @@ module brl_alloc
     if (state_q == ST_INIT) begin
       bank = init_bank_q;
     end else if (release_q) begin
-      bank = rel_bank_q;
+      bank = release_bank_q;
     end else begin
       bank = req_q.bank;
     end
-    size = release_q ? rel_size_q : req_q.size;
+    size = release_q ? release_size_q : req_q.size;
   end
 
   always_comb begin
@@ -487,7 +487,7 @@ module brl_alloc
 
       ST_REFILL: begin
         reserve_addr = class_addr(bank, size[OFFSET_W-1:0] - OFFSET_W'(2));
-        reserve_wdata = '{valid: 1'b1, ptr: rel_ptr_q};
+        reserve_wdata = '{valid: 1'b1, ptr: release_ptr_q};
         reserve_en = !reserve_rdata.valid;
         reserve_we = 1'b1;
         state_d = ST_PAGE_READ;
@@ -500,7 +500,7 @@ module brl_alloc
       end
 
       ST_PAGE_READ: begin
-        map_addr = release_q ? first_page + PAGE_W'(rel_ptr_q[ALLOC_PTR_W-1:OFFSET_W]) : head_rdata;
+        map_addr = release_q ? first_page + PAGE_W'(release_ptr_q[ALLOC_PTR_W-1:OFFSET_W]) : head_rdata;
         map_en = 1'b1;
         next_addr = map_addr;
         next_en = 1'b1;
@@ -604,15 +604,15 @@ module brl_alloc
   // Operation registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      req_q         <= '0;
-      req_pending_q <= 1'b0;
-      fallback_q    <= 1'b0;
-      release_q     <= 1'b0;
-      rel_bank_q    <= '0;
-      rel_ptr_q     <= '0;
-      rel_size_q    <= '0;
-      init_bank_q   <= '0;
-      init_index_q  <= '0;
+      req_q          <= '0;
+      req_pending_q  <= 1'b0;
+      fallback_q     <= 1'b0;
+      release_q      <= 1'b0;
+      release_bank_q <= '0;
+      release_ptr_q  <= '0;
+      release_size_q <= '0;
+      init_bank_q    <= '0;
+      init_index_q   <= '0;
     end else begin
       if (req_accept) begin
         req_q <= lpmupd_alloc_req;
@@ -633,12 +633,12 @@ module brl_alloc
         release_q <= 1'b0;
       end
       if (release_start) begin
-        rel_bank_q <= head_entry.bank;
-        rel_ptr_q  <= head_entry.ptr;
-        rel_size_q <= head_entry.size;
+        release_bank_q <= head_entry.bank;
+        release_ptr_q  <= head_entry.ptr;
+        release_size_q <= head_entry.size;
       end else if (state_q == ST_REFILL && !reserve_rdata.valid) begin
-        rel_ptr_q  <= rel_ptr_q + ALLOC_PTR_W'(rel_size_q) - 1'b1;
-        rel_size_q <= ALLOC_SIZE_W'(1);
+        release_ptr_q  <= release_ptr_q + ALLOC_PTR_W'(release_size_q) - 1'b1;
+        release_size_q <= ALLOC_SIZE_W'(1);
       end
       if (state_q == ST_INIT) begin
         init_index_q <= init_index_q + 1'b1;
@@ -659,7 +659,7 @@ module brl_alloc
     end
     if (state_q == ST_PAGE_READ) begin
       page_q <= map_addr;
-      pos_q  <= rel_ptr_q[OFFSET_W-1:0];
+      pos_q  <= release_ptr_q[OFFSET_W-1:0];
     end
     if (state_q == ST_PAGE_DATA) begin
       map_q  <= map_rdata.free_map;

@@ -102,51 +102,51 @@ module brl_lpm_host
   logic                                         start_way_q;
   logic         [      MOVE_W-1:0]              moves_q;
   logic         [      MOVE_W-1:0]              exec_q;
-  logic         [      SLOT_W-1:0]              cand_q;
+  logic         [      SLOT_W-1:0]              candidate_q;
   logic         [      SLOT_W-1:0]              tries_q;
   logic         [      SLOT_W-1:0]              rotate_q;
-  logic         [     HOST_AW-1:0]              alt_idx_q;
+  logic         [     HOST_AW-1:0]              alternate_index_q;
   logic         [      SLOT_W-1:0]              free_slot_q;
-  logic         [    MOVE_BOUND:0][HOST_AW-1:0] path_idx_q;
+  logic         [    MOVE_BOUND:0][HOST_AW-1:0] path_index_q;
   logic         [  MOVE_BOUND-1:0][ SLOT_W-1:0] path_slot_q;
 
   host_bucket_t                                 bucket_q;
-  logic                                         cur_way;
+  logic                                         current_way;
   logic                                         exec_way;
-  logic                                         alt_visited;
-  logic         [HOST_ENTRIES-1:0]              cur_free;
-  logic                                         cand_valid;
-  logic         [       VRF_W-1:0]              cand_vrf;
-  logic         [      ADDR_W-1:0]              cand_addr;
-  logic                                         cand_match;
-  logic         [     HOST_AW-1:0]              alt_idx;
+  logic                                         alternate_visited;
+  logic         [HOST_ENTRIES-1:0]              current_free;
+  logic                                         candidate_valid;
+  logic         [       VRF_W-1:0]              candidate_vrf;
+  logic         [      ADDR_W-1:0]              candidate_addr;
+  logic                                         candidate_match;
+  logic         [     HOST_AW-1:0]              alternate_index;
 
-  assign cur_way = start_way_q ^ moves_q[0];
+  assign current_way = start_way_q ^ moves_q[0];
   assign exec_way = start_way_q ^ exec_q[0];
-  assign cand_valid = pick_entry(bucket_q, HOST_ENTRIES'(1) << cand_q).valid;
-  assign cand_vrf = pick_entry(bucket_q, HOST_ENTRIES'(1) << cand_q).vrf;
-  assign cand_addr = pick_entry(bucket_q, HOST_ENTRIES'(1) << cand_q).addr;
-  assign cand_match = cand_valid && cand_vrf == cmd_vrf && cand_addr == cmd_pfx;
+  assign candidate_valid = pick_entry(bucket_q, HOST_ENTRIES'(1) << candidate_q).valid;
+  assign candidate_vrf = pick_entry(bucket_q, HOST_ENTRIES'(1) << candidate_q).vrf;
+  assign candidate_addr = pick_entry(bucket_q, HOST_ENTRIES'(1) << candidate_q).addr;
+  assign candidate_match = candidate_valid && candidate_vrf == cmd_vrf && candidate_addr == cmd_pfx;
 
   always_comb begin
     for (int e = 0; e < HOST_ENTRIES; e++) begin
-      cur_free[e] = !bucket_q[e].valid;
+      current_free[e] = !bucket_q[e].valid;
     end
   end
 
   // Alternate bucket of the candidate, in the other way
-  assign alt_idx = cur_way ? host_hash(
-      cand_vrf, cand_addr, 1'b0
+  assign alternate_index = current_way ? host_hash(
+      candidate_vrf, candidate_addr, 1'b0
   ) : host_hash(
-      cand_vrf, cand_addr, 1'b1
+      candidate_vrf, candidate_addr, 1'b1
   );
 
   // Buckets already on the path, or the new entry's own bucket in that way
   always_comb begin
-    alt_visited = alt_idx_q == walk_addr_q[!cur_way];
+    alternate_visited = alternate_index_q == walk_addr_q[!current_way];
     for (int i = 1; i <= MOVE_BOUND; i++) begin
-      if (MOVE_W'(i) <= moves_q && (start_way_q ^ i[0]) != cur_way && path_idx_q[i] == alt_idx_q) begin
-        alt_visited = 1'b1;
+      if (MOVE_W'(i) <= moves_q && (start_way_q ^ i[0]) != current_way && path_index_q[i] == alternate_index_q) begin
+        alternate_visited = 1'b1;
       end
     end
   end
@@ -250,31 +250,31 @@ module brl_lpm_host
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q        <= H_CLEAR;
-      req_valid_q    <= 1'b0;
-      req_way_q      <= 1'b0;
-      req_we_q       <= 1'b1;
-      req_addr_q     <= '0;
-      init_written_q <= '0;
-      host_init_done <= 1'b0;
-      merge_q        <= 1'b0;
-      put_slot_q     <= '0;
-      moved_slot_q   <= '0;
-      put_q          <= PUT_CLEAR;
-      free_slot_q    <= '0;
-      alt_idx_q      <= '0;
-      path_idx_q     <= '0;
-      path_slot_q    <= '0;
-      host_done      <= 1'b0;
-      host_status    <= STATUS_OK;
-      rotate_q       <= '0;
-      start_way_q    <= 1'b0;
-      moves_q        <= '0;
-      exec_q         <= '0;
-      cand_q         <= '0;
-      tries_q        <= '0;
-      match_q        <= '0;
-      free_q         <= '0;
+      state_q           <= H_CLEAR;
+      req_valid_q       <= 1'b0;
+      req_way_q         <= 1'b0;
+      req_we_q          <= 1'b1;
+      req_addr_q        <= '0;
+      init_written_q    <= '0;
+      host_init_done    <= 1'b0;
+      merge_q           <= 1'b0;
+      put_slot_q        <= '0;
+      moved_slot_q      <= '0;
+      put_q             <= PUT_CLEAR;
+      free_slot_q       <= '0;
+      alternate_index_q <= '0;
+      path_index_q      <= '0;
+      path_slot_q       <= '0;
+      host_done         <= 1'b0;
+      host_status       <= STATUS_OK;
+      rotate_q          <= '0;
+      start_way_q       <= 1'b0;
+      moves_q           <= '0;
+      exec_q            <= '0;
+      candidate_q       <= '0;
+      tries_q           <= '0;
+      match_q           <= '0;
+      free_q            <= '0;
     end else begin
       host_done <= 1'b0;
       if (req_grant) begin
@@ -319,15 +319,15 @@ module brl_lpm_host
         end
 
         H_LOOK_DATA: begin
-          cand_q  <= '0;
+          candidate_q <= '0;
           state_q <= H_LOOK;
         end
 
         H_LOOK: begin
-          match_q[req_way_q][cand_q] <= cand_match;
-          free_q[req_way_q][cand_q]  <= !cand_valid;
-          cand_q                     <= cand_q + 1'b1;
-          if (cand_q == SLOT_W'(HOST_ENTRIES - 1)) begin
+          match_q[req_way_q][candidate_q] <= candidate_match;
+          free_q[req_way_q][candidate_q]  <= !candidate_valid;
+          candidate_q                     <= candidate_q + 1'b1;
+          if (candidate_q == SLOT_W'(HOST_ENTRIES - 1)) begin
             if (!req_way_q) begin
               req_valid_q <= 1'b1;
               req_way_q   <= 1'b1;
@@ -343,7 +343,7 @@ module brl_lpm_host
           start_way_q <= 1'b0;
           moves_q     <= '0;
           tries_q     <= '0;
-          cand_q      <= rotate_q;
+          candidate_q <= rotate_q;
           rotate_q    <= rotate_q + 1'b1;
           exec_q      <= '0;
           put_slot_q  <= plain_slot;
@@ -363,11 +363,11 @@ module brl_lpm_host
             merge_q     <= 1'b1;
             state_q     <= H_TO_READ;
           end else begin
-            path_idx_q[0] <= walk_addr_q[0];
-            req_valid_q   <= 1'b1;
-            req_way_q     <= 1'b0;
-            req_addr_q    <= walk_addr_q[0];
-            state_q       <= H_SEARCH_READ;
+            path_index_q[0] <= walk_addr_q[0];
+            req_valid_q     <= 1'b1;
+            req_way_q       <= 1'b0;
+            req_addr_q      <= walk_addr_q[0];
+            state_q         <= H_SEARCH_READ;
           end
         end
 
@@ -400,12 +400,12 @@ module brl_lpm_host
 
         H_EVAL: begin
           tries_q <= '0;
-          if (cur_free != '0 && moves_q != '0) begin
-            free_slot_q <= first_slot(cur_free);
+          if (current_free != '0 && moves_q != '0) begin
+            free_slot_q <= first_slot(current_free);
             exec_q      <= moves_q;
             req_valid_q <= 1'b1;
-            req_way_q   <= !cur_way;
-            req_addr_q  <= path_idx_q[moves_q-1'b1];
+            req_way_q   <= !current_way;
+            req_addr_q  <= path_index_q[moves_q-1'b1];
             state_q     <= H_FROM_READ;
           end else if (moves_q == MOVE_W'(MOVE_BOUND)) begin
             host_status <= STATUS_TABLE_FULL;
@@ -416,32 +416,32 @@ module brl_lpm_host
         end
 
         H_PICK: begin
-          alt_idx_q <= alt_idx;
-          state_q   <= H_CHECK;
+          alternate_index_q <= alternate_index;
+          state_q <= H_CHECK;
         end
 
         H_CHECK: begin
-          if (!alt_visited) begin
-            path_idx_q[moves_q+1'b1]         <= alt_idx_q;
-            path_slot_q[moves_q[MOVE_W-2:0]] <= cand_q;
+          if (!alternate_visited) begin
+            path_index_q[moves_q+1'b1]       <= alternate_index_q;
+            path_slot_q[moves_q[MOVE_W-2:0]] <= candidate_q;
             moves_q                          <= moves_q + 1'b1;
             req_valid_q                      <= 1'b1;
-            req_way_q                        <= !cur_way;
-            req_addr_q                       <= alt_idx_q;
+            req_way_q                        <= !current_way;
+            req_addr_q                       <= alternate_index_q;
             state_q                          <= H_SEARCH_READ;
           end else if (tries_q != SLOT_W'(HOST_ENTRIES - 1)) begin
             tries_q <= tries_q + 1'b1;
-            cand_q  <= cand_q + 1'b1;
+            candidate_q <= candidate_q + 1'b1;
             state_q <= H_PICK;
           end else if (moves_q == '0 && !start_way_q) begin
             // Dead end in the way-0 bucket, retry from way 1
-            start_way_q   <= 1'b1;
-            tries_q       <= '0;
-            path_idx_q[0] <= walk_addr_q[1];
-            req_valid_q   <= 1'b1;
-            req_way_q     <= 1'b1;
-            req_addr_q    <= walk_addr_q[1];
-            state_q       <= H_SEARCH_READ;
+            start_way_q     <= 1'b1;
+            tries_q         <= '0;
+            path_index_q[0] <= walk_addr_q[1];
+            req_valid_q     <= 1'b1;
+            req_way_q       <= 1'b1;
+            req_addr_q      <= walk_addr_q[1];
+            state_q         <= H_SEARCH_READ;
           end else begin
             host_status <= STATUS_TABLE_FULL;
             state_q     <= H_DONE;
@@ -460,7 +460,7 @@ module brl_lpm_host
         H_FROM_DATA: begin
           req_valid_q  <= 1'b1;
           req_way_q    <= exec_way;
-          req_addr_q   <= path_idx_q[exec_q];
+          req_addr_q   <= path_index_q[exec_q];
           merge_q      <= 1'b1;
           put_slot_q   <= move_slot;
           moved_slot_q <= path_slot_q[(MOVE_W-1)'(exec_q-1'b1)];
@@ -488,13 +488,13 @@ module brl_lpm_host
             if (exec_q == MOVE_W'(1)) begin
               // The new entry goes into the first bucket of the path
               req_way_q  <= start_way_q;
-              req_addr_q <= path_idx_q[0];
+              req_addr_q <= path_index_q[0];
               put_slot_q <= path_slot_q[0];
               put_q      <= PUT_NEW;
               state_q    <= H_TO_READ;
             end else begin
               req_way_q  <= exec_way;
-              req_addr_q <= path_idx_q[exec_q-MOVE_W'(2)];
+              req_addr_q <= path_index_q[exec_q-MOVE_W'(2)];
               merge_q    <= 1'b0;
               state_q    <= H_FROM_READ;
             end
