@@ -1,8 +1,8 @@
 // Route lookup path. The root entry of the lookup's VRF and family gives the /0
 // and the level-0 node, each of the 16 levels then reads one node and keeps the
 // longer match, and the result bank is read once at the end for the best slot.
-// IPv6 lookups probe both host ways on the side, and a host hit overrides the
-// trie. Walks from brl_lpm_upd ride the same stages and report what they read.
+// IPv6 lookups probe both host ways on the side, where a hit overrides the trie,
+// and walks from brl_lpm_upd ride the same stages and report what they read.
 module brl_lpm_pipe
   import brl_pkg::*;
 (

@@ -1,7 +1,6 @@
-// One-port RAM wrapper: whole-word write, read data in the next clock. Small
-// arrays and simulation builds use a plain array. With BRL_SYNTH_MACROS an array
-// above the flop limit becomes a grid of ASAP7 fakeram macros, tiled by depth
-// and width, with the depth tile picked by a select registered at the read.
+// One-port RAM wrapper. In synthesis an array above the flop limit becomes a
+// grid of ASAP7 fakeram macros, and a select registered at the read picks the
+// depth tile whose output we return.
 module brl_ram_1rw #(
     parameter int DEPTH = 1024,
     parameter int WIDTH = 32,

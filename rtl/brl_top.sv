@@ -1,6 +1,4 @@
-// Barite-LPM top level. We wire the command path and the two update engines to
-// the lookup path through the slot arbiter, hang the allocator off the route
-// engine, and release the asynchronous reset through a synchronizer.
+// Barite-LPM top level
 module brl_top
   import brl_pkg::*;
 (
