@@ -461,7 +461,9 @@ but must differ from way 0.
 The probe does not pipeline the masks either. It reads a tuple's mask in cycle
 0 for the hash and again in cycle 2 for the compare. This is safe because the
 engine changes a mask only while its tuple holds no entry in either version,
-and then no lookup in flight can match anything in that tuple.
+and then no lookup in flight can match anything in that tuple. The bound
+checker of ``brl_acl_upd`` asserts that nothing of the tuple is live in its
+banks or its stash in the clock a mask changes.
 
 Inside one tuple only copies of one rule can match, because a key is unique in
 each version and the copies of a moved rule are identical, so the probe takes

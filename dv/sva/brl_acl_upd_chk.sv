@@ -23,6 +23,7 @@ module brl_acl_upd_chk
     input logic        [NUM_TUPLES-1:0][1:0] arb_aclupd_grant,
     input acl_bucket_t [NUM_TUPLES-1:0][1:0] probe_aclupd_rdata,
 
+    input acl_mask_t  [NUM_TUPLES-1:0] aclupd_probe_mask,
     input acl_stash_t [NUM_TUPLES-1:0] aclupd_probe_stash,
     input logic                        aclupd_version,
 
@@ -457,6 +458,44 @@ module brl_acl_upd_chk
 
     stash_change :
     assert property (aclupd_init_done && $past(aclupd_init_done) |-> !step_wrong);
+  end
+
+  // The probe uses each tuple's mask without a pipeline, so a mask may change
+  // only while nothing of its tuple is live in the banks or the stash. The
+  // banks are scanned only in a clock where a mask has changed.
+  function automatic logic tuple_holds_live(input int tuple);
+    for (int way = 0; way < 2; way++) begin
+      for (int bucket = 0; bucket < ACL_BUCKETS; bucket++) begin
+        for (int entry = 0; entry < ACL_ENTRIES; entry++) begin
+          if (shadow_q[tuple][way][bucket][entry].live != 2'b00) return 1'b1;
+        end
+      end
+    end
+    for (int entry = 0; entry < STASH_ENTRIES; entry++) begin
+      if (aclupd_probe_stash[tuple][entry].live != 2'b00) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  for (genvar tuple = 0; tuple < NUM_TUPLES; tuple++) begin : g_mask
+    acl_mask_t mask_q;
+    logic      mask_changed;
+    logic      mask_wrong;
+
+    always_ff @(posedge clk) begin
+      mask_q <= aclupd_probe_mask[tuple];
+    end
+
+    always_comb begin
+      mask_changed = aclupd_probe_mask[tuple] != mask_q;
+      mask_wrong   = 1'b0;
+      if (mask_changed) begin
+        mask_wrong = tuple_holds_live(tuple);
+      end
+    end
+
+    mask_changes_only_when_empty :
+    assert property (aclupd_init_done && $past(aclupd_init_done) |-> !mask_wrong);
   end
 
   for (genvar tuple = 0; tuple < NUM_TUPLES; tuple++) begin : g_tuple
