@@ -609,6 +609,14 @@ the root table and the host ways and ``brl_acl_upd`` clears the ACL banks
 through their bank ports. Each raises its ``*_init_done`` when finished, and
 request and command ready stay low until both have.
 
+Valids, states, counters, pointers and credits are reset. Fields captured with
+a command (its opcode too) and the decisions of a plan are not, because they
+are always loaded in the clock before the valid or state that reads them
+rises. Pipeline data registers of the lookup path (``brl_key``, the levels,
+the probe and the stash compare) load every clock and have no enable, to avoid
+a feedback multiplexer on each bit, since ASAP7 has no enable flop. Their
+contents matter only while the valid that travels with them is set.
+
 RAM wrapper
 -----------
 
@@ -775,7 +783,7 @@ Cover point                            Checker                Hit when
 ``cov_collapse_several``               ``brl_lpm_upd_chk``    a delete removes two or more nodes
 ``cov_host_cuckoo_move``               ``brl_lpm_upd_chk``    a host route add moves an entry
 ``cov_delete_uses_reserve``            ``brl_alloc_chk``      a delete is given a reserve block
-``cov_alloc_waits_quarantine``         ``brl_alloc_chk``      an allocation waits for its bank's quarantine
+``cov_alloc_waits_quarantine``         ``brl_alloc_chk``      an allocation waits for the quarantine
 ``cov_merge_left``                     ``brl_alloc_chk``      a release joins a free run on its left
 ``cov_merge_right``                    ``brl_alloc_chk``      a release joins a free run on its right
 ``cov_merge_both``                     ``brl_alloc_chk``      a release joins free runs on both sides

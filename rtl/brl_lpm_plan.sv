@@ -65,7 +65,6 @@ module brl_lpm_plan
     output logic                         plan_fill_res
 );
 
-  localparam int LEVEL_W = 4;
   localparam int BANK_W = LEVEL_W + 1;
 
   function automatic logic [ALLOC_SIZE_W-1:0] count_ones(input logic [IBM_W-1:0] bits);
@@ -78,14 +77,14 @@ module brl_lpm_plan
   endfunction
 
   // Levels below the target can survive a collapse
-  logic [        5:0] len_less_one;
+  logic [LEVEL_W+1:0] len_less_one;
   logic [LEVEL_W-1:0] target_level;
-  logic [        2:0] target_depth;
+  logic [DEPTH_W-1:0] target_depth;
   logic               report_survives;
 
-  assign len_less_one = 6'(cmd_len - 1'b1);
+  assign len_less_one = (LEVEL_W + 2)'(cmd_len - 1'b1);
   assign target_level = len_less_one[LEVEL_W+1:2];
-  assign target_depth = {1'b0, len_less_one[1:0]} + 3'd1;
+  assign target_depth = {1'b0, len_less_one[1:0]} + DEPTH_W'(1);
   assign report_survives = (pipe_lpmupd_walk_node.level < target_level) &&
       ((pipe_lpmupd_walk_node.word.ibm != '0) ||
        ((pipe_lpmupd_walk_node.word.ebm & (pipe_lpmupd_walk_node.word.ebm - 1'b1)) != '0));

@@ -60,6 +60,13 @@ package brl_pkg;
   localparam int ADDR_W = 128;
   localparam int NH_W = 20;
   localparam int LEN_W = 8;
+  localparam int PORT_W = 16;
+  localparam int PORT_LEN_W = 5;
+  localparam int PROTO_W = 8;
+  localparam int DSCP_W = 6;
+  localparam int LEVEL_W = 4;
+  localparam int STRIDE_W = 4;
+  localparam int DEPTH_W = 3;
   localparam int TAG_W = 16;
   localparam int PRIO_W = 16;
   localparam int RULE_W = 16;
@@ -68,6 +75,7 @@ package brl_pkg;
   localparam int STATUS_W = 4;
   localparam int OPCODE_W = 8;
   localparam int IBM_W = 30;
+  localparam int IBM_POS_W = $clog2(IBM_W);
   localparam int EBM_W = 16;
   localparam int HOST_WAYS = 2;
   localparam int HOST_ENTRIES = 4;
@@ -169,24 +177,24 @@ package brl_pkg;
   typedef host_entry_t [HOST_ENTRIES-1:0] host_bucket_t;
 
   typedef struct packed {
-    logic [VRF_W-1:0]  vrf;
-    logic              fam;
-    logic [ADDR_W-1:0] src;
-    logic [ADDR_W-1:0] dst;
-    logic [15:0]       sport;
-    logic [15:0]       dport;
-    logic [7:0]        proto;
-    logic [5:0]        dscp;
+    logic [VRF_W-1:0]   vrf;
+    logic               fam;
+    logic [ADDR_W-1:0]  src;
+    logic [ADDR_W-1:0]  dst;
+    logic [PORT_W-1:0]  sport;
+    logic [PORT_W-1:0]  dport;
+    logic [PROTO_W-1:0] proto;
+    logic [DSCP_W-1:0]  dscp;
   } acl_key_t;
 
   typedef struct packed {
-    logic       vrf_exact;
-    logic [7:0] src_len;
-    logic [7:0] dst_len;
-    logic [4:0] sport_len;
-    logic [4:0] dport_len;
-    logic       proto_exact;
-    logic       dscp_exact;
+    logic                  vrf_exact;
+    logic [LEN_W-1:0]      src_len;
+    logic [LEN_W-1:0]      dst_len;
+    logic [PORT_LEN_W-1:0] sport_len;
+    logic [PORT_LEN_W-1:0] dport_len;
+    logic                  proto_exact;
+    logic                  dscp_exact;
   } acl_mask_t;
 
   typedef struct packed {
@@ -202,15 +210,15 @@ package brl_pkg;
 
   // Lookup path
   typedef struct packed {
-    logic [VRF_W-1:0]  vrf;
-    logic              fam;
-    logic [ADDR_W-1:0] dst;
-    logic [ADDR_W-1:0] src;
-    logic [15:0]       sport;
-    logic [15:0]       dport;
-    logic [7:0]        proto;
-    logic [5:0]        dscp;
-    logic [TAG_W-1:0]  tag;
+    logic [VRF_W-1:0]   vrf;
+    logic               fam;
+    logic [ADDR_W-1:0]  dst;
+    logic [ADDR_W-1:0]  src;
+    logic [PORT_W-1:0]  sport;
+    logic [PORT_W-1:0]  dport;
+    logic [PROTO_W-1:0] proto;
+    logic [DSCP_W-1:0]  dscp;
+    logic [TAG_W-1:0]   tag;
   } lookup_req_t;
 
   typedef struct packed {
@@ -249,7 +257,7 @@ package brl_pkg;
 
   // Walk reports
   typedef struct packed {
-    logic [3:0]            level;
+    logic [LEVEL_W-1:0]    level;
     logic [NODE_PTR_W-1:0] addr;
     node_word_t            word;
   } walk_node_t;
@@ -464,14 +472,14 @@ package brl_pkg;
   endfunction
 
   // Key bits kept by a tuple mask
-  function automatic logic [ADDR_W-1:0] prefix_mask128(input logic [7:0] len);
+  function automatic logic [ADDR_W-1:0] prefix_mask128(input logic [LEN_W-1:0] len);
     logic [ADDR_W-1:0] m;
     for (int i = 0; i < ADDR_W; i++) m[ADDR_W-1-i] = (i < int'(len));
     return m;
   endfunction
 
-  function automatic logic [15:0] prefix_mask16(input logic [4:0] len);
-    logic [15:0] m;
+  function automatic logic [PORT_W-1:0] prefix_mask16(input logic [PORT_LEN_W-1:0] len);
+    logic [PORT_W-1:0] m;
     for (int i = 0; i < 16; i++) m[15-i] = (i < int'(len));
     return m;
   endfunction
@@ -490,17 +498,19 @@ package brl_pkg;
   endfunction
 
   // Internal bitmap position of a prefix of depth 1..4 inside a node
-  function automatic logic [4:0] ibm_pos(input logic [2:0] depth, input logic [3:0] nibble);
+  function automatic logic [IBM_POS_W-1:0] ibm_pos(input logic [DEPTH_W-1:0] depth,
+                                                   input logic [STRIDE_W-1:0] nibble);
     unique case (depth)
-      3'd1: return 5'd0 + 5'(nibble[3]);
-      3'd2: return 5'd2 + 5'(nibble[3:2]);
-      3'd3: return 5'd6 + 5'(nibble[3:1]);
-      default: return 5'd14 + 5'(nibble);
+      DEPTH_W'(1): return IBM_POS_W'(0) + IBM_POS_W'(nibble[3]);
+      DEPTH_W'(2): return IBM_POS_W'(2) + IBM_POS_W'(nibble[3:2]);
+      DEPTH_W'(3): return IBM_POS_W'(6) + IBM_POS_W'(nibble[3:1]);
+      default: return IBM_POS_W'(14) + IBM_POS_W'(nibble);
     endcase
   endfunction
 
-  function automatic logic [3:0] addr_nibble(input logic [ADDR_W-1:0] addr, input int level);
-    return addr[ADDR_W-1-4*level-:4];
+  function automatic logic [STRIDE_W-1:0] addr_nibble(input logic [ADDR_W-1:0] addr,
+                                                      input int level);
+    return addr[ADDR_W-1-STRIDE_W*level-:STRIDE_W];
   endfunction
 
 endpackage
