@@ -69,8 +69,10 @@ module brl_tb_lookup_bfm
   function automatic int post(input acl_key_t key, input int tag = -1);
     request_t request;
     request.key = key;
+    // Automatic tags keep bit 15 clear, because a directed check finds its own result by a tag
+    // with bit 15 set and would take a background result that wrapped onto the same tag.
     if (tag < 0) begin
-      next_tag++;
+      next_tag = {1'b0, 15'(next_tag + 16'd1)};
       request.tag = next_tag;
     end else begin
       request.tag = 16'(tag);
