@@ -97,6 +97,13 @@ module brl_tb_scoreboard
   int check_period;
   int resets_seen;
 
+  // Visibility order. Each command takes effect at one clock, so the table states that
+  // results reflect never step back in request order. Off unless a test or +ORDER_CHECK asks.
+  bit order_check;
+  int route_floor_seq;
+  int acl_floor_seq;
+  int order_violations;
+
   // Command figures
   longint route_cmd_clocks;
   int route_cmd_count;
@@ -158,6 +165,8 @@ module brl_tb_scoreboard
     stall_req = 1'b0;
     head_appear_cycle = -1;
     last_result_cycle = -1;
+    route_floor_seq = 0;
+    acl_floor_seq = 0;
   endfunction
 
   initial begin
@@ -176,6 +185,8 @@ module brl_tb_scoreboard
     results_unchecked = 0;
     check_period = 1;
     resets_seen = 0;
+    order_check = $test$plusargs("ORDER_CHECK");
+    order_violations = 0;
     latency_min = 1 << 30;
     latency_max = 0;
     latency_samples = 0;
@@ -228,6 +239,55 @@ module brl_tb_scoreboard
     return completed_seq;
   endfunction
 
+  // Smallest state at or above the floor that each part of the result fits. Taking the
+  // smallest keeps the check exact when states give the same answer.
+  function automatic void check_order(check_t entry, bit route_ok, bit acl_ok);
+    request_t request;
+    result_t result;
+    int seq;
+    int set;
+    int last_set;
+    acl_answer_t acl;
+    request = entry.request;
+    result  = entry.result;
+
+    if (route_ok) begin
+      seq = (request.first_seq > route_floor_seq) ? request.first_seq : route_floor_seq;
+      while (seq <= request.last_seq &&
+             route_answer(request.key.vrf, request.key.fam, request.key.dst, seq) != result.route)
+        seq++;
+      if (seq <= request.last_seq) begin
+        route_floor_seq = seq;
+      end else begin
+        order_violations++;
+        fail($sformatf("route order: %s seen %s, a table older than seq %0d that an earlier result showed",
+                       request_text(request), answer_text(result), route_floor_seq));
+      end
+    end
+
+    if (acl_ok) begin
+      seq = (request.first_seq > acl_floor_seq) ? request.first_seq : acl_floor_seq;
+      last_set = -1;
+      for (; seq <= request.last_seq; seq++) begin
+        set = acl_set_after[seq];
+        if (set == last_set) continue;
+        last_set = set;
+        acl = acl_answer(set, request.key, request.default_action);
+        if (acl == result.acl) break;
+        if (!acl.acl_hit && !result.acl.acl_hit && result.acl.rule == 0 &&
+            result.acl.action == entry.default_at_result)
+          break;
+      end
+      if (seq <= request.last_seq) begin
+        acl_floor_seq = seq;
+      end else begin
+        order_violations++;
+        fail($sformatf("acl order: %s seen %s, a version older than seq %0d that an earlier result showed",
+                       request_text(request), answer_text(result), acl_floor_seq));
+      end
+    end
+  endfunction
+
   // Result against every state allowed at its request
   function automatic void check_result(check_t entry);
     request_t request;
@@ -273,6 +333,8 @@ module brl_tb_scoreboard
           result.acl.action == entry.default_at_result)
         acl_ok = 1'b1;
     end
+
+    if (order_check) check_order(entry, route_ok, acl_ok);
 
     if (!route_ok) begin
       route = route_answer(request.key.vrf, request.key.fam, request.key.dst, request.last_seq);

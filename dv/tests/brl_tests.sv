@@ -486,6 +486,7 @@ module brl_tests;
   `include "brl_tests_acl.svh"
   `include "brl_tests_port.svh"
   `include "brl_tests_profile.svh"
+  `include "brl_tests_race.svh"
 
   endclass
 
@@ -566,6 +567,14 @@ module brl_tests;
   `BRL_TEST(route_churn)
   `BRL_TEST(cap_routes)
   `BRL_TEST(level_profile)
+  `BRL_TEST(race_route_flap)
+  `BRL_TEST(race_route_collapse)
+  `BRL_TEST(race_host_trie)
+  `BRL_TEST(race_host_moves)
+  `BRL_TEST(race_acl_stash)
+  `BRL_TEST(race_acl_versions)
+  `BRL_TEST(race_acl_tie)
+  `BRL_TEST(race_vrf)
 
 `undef BRL_TEST
 
