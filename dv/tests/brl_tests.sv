@@ -575,6 +575,7 @@ module brl_tests;
   `BRL_TEST(race_acl_versions)
   `BRL_TEST(race_acl_tie)
   `BRL_TEST(race_vrf)
+  `BRL_TEST(race_acl_swap)
 
 `undef BRL_TEST
 

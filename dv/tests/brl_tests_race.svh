@@ -46,6 +46,7 @@ static task automatic race_setup();
   brl_tb.u_lookup.res_ready_percent = 100;
   race_keys.delete();
   race_posted = 0;
+  read_bank_sizes();
 endtask
 
 static function automatic acl_key_t route_key_of(bit [11:0] vrf, bit fam, bit [127:0] dst);
@@ -224,6 +225,8 @@ static task automatic test_race_route_flap();
   race_keys.push_back(route_key_of(3, V6, v6_net | 128'h5));
   race_keys.push_back(route_key_of(3, V6, v6_net ^ (128'h1 << 64)));
   race_keys.push_back(route_key_of(4, V4, v4(10, 20, 30, 40)));
+  race_keys.push_back(route_key_of(10, V4, v4(10, 7, 7, 7)));
+  race_keys.push_back(route_key_of(10, V4, v4(12, 7, 7, 7)));
   race_start();
 
   for (int round = 0; round < rounds; round++) begin
@@ -260,9 +263,19 @@ static task automatic test_race_route_flap();
     route_del(.vrf(3), .pfx(v6_net), .len(64), .fam(V6));
     route_del(.vrf(3), .pfx(v4(0, 0, 0, 0)), .len(0));
     route_add(.vrf(3), .pfx(v4(0, 0, 0, 0)), .len(0), .nh(nh | 20'h09));
+
+    // VRF 10 holds a /0 and one /8, so both live in or under its root entry
+    route_add(.vrf(10), .pfx(v4(10, 0, 0, 0)), .len(8), .nh(nh | 20'h0A));
+    route_add(.vrf(10), .pfx(v4(0, 0, 0, 0)), .len(0), .nh(nh | 20'h0B));
+    route_del(.vrf(10), .pfx(v4(10, 0, 0, 0)), .len(8));
+    route_add(.vrf(10), .pfx(v4(10, 0, 0, 0)), .len(8), .nh(nh | 20'h0C));
+    route_del(.vrf(10), .pfx(v4(0, 0, 0, 0)), .len(0));
+    route_del(.vrf(10), .pfx(v4(10, 0, 0, 0)), .len(8));
   end
   wait_commands();
   race_end();
+  check_route_counts();
+  check_bank_words("race_route_flap");
   race_summary("race_route_flap");
 endtask
 
@@ -322,6 +335,8 @@ static task automatic test_race_route_collapse();
   end
   wait_commands();
   race_end();
+  check_route_counts();
+  check_bank_words("race_route_collapse");
   race_summary("race_route_collapse");
 endtask
 
@@ -371,6 +386,8 @@ static task automatic test_race_host_trie();
   end
   wait_commands();
   race_end();
+  check_route_counts();
+  check_bank_words("race_host_trie");
   race_summary("race_host_trie");
 endtask
 
@@ -446,6 +463,7 @@ static task automatic test_race_host_moves();
   wait_commands();
   race_end();
   check_route_counts();
+  check_bank_words("race_host_moves");
   race_summary("race_host_moves");
 endtask
 
@@ -478,23 +496,31 @@ endtask
 // Rules aimed at two buckets of each way of one tuple, so that adds displace each other into
 // the stash and on to table full, with stash residents and displaced rules staged for delete
 static task automatic test_race_acl_stash();
-  acl_mask_t mask;
-  acl_key_t base;
+  race_setup();
+  brl_tb.u_sb.full_allowed = 1'b1;
+  stash_scenario(2, make_mask(1, 32, 32, 16, 16, 1, 0),
+                 make_key(3, V4, v4(10, 1, 0, 0), v4(192, 168, 0, 0), 0, 0, 6, 0), 16'h0200);
+  race_end();
+  stash_scenario(NUM_TUPLES - 1, make_mask(0, 128, 64, 16, 0, 1, 1),
+                 make_key(0, V6, 128'h2001_0db8_0005 << 80, 128'hfd00_0001 << 96, 0, 53, 17, 46),
+                 16'h0600);
+  race_end();
+  check_acl_counts();
+  race_summary("race_acl_stash");
+endtask
+
+static task automatic stash_scenario(input int tuple, input acl_mask_t mask, input acl_key_t base,
+                                     input bit [15:0] first_rule);
   acl_key_t keys[$];
   bit live[$];
   int taken[$];
   bit [31:0] pairs[4];
   int count;
-  int tuple;
   int full_before;
   bit [15:0] rule_index;
   bit [3:0] status;
 
-  race_setup();
-  brl_tb.u_sb.full_allowed = 1'b1;
-  tuple = 2;
-  mask = make_mask(1, 32, 32, 16, 16, 1, 0);
-  base = make_key(3, V4, v4(10, 1, 0, 0), v4(192, 168, 0, 0), 0, 0, 6, 0);
+  race_keys.delete();
   count = 4 * brl_pkg::ACL_ENTRIES + brl_pkg::STASH_ENTRIES + 8;
   acl_aim_setup(base, mask);
   pick_pairs(brl_pkg::ACL_BUCKETS, pairs);
@@ -503,9 +529,14 @@ static task automatic test_race_acl_stash();
     live.push_back(1'b0);
     race_keys.push_back(keys[i]);
   end
-  race_keys.push_back(make_key(3, V4, v4(10, 1, 0, 0), v4(192, 169, 0, 0), 0, 0, 6, 0));
+  begin
+    acl_key_t other;
+    other = base;
+    other.proto = base.proto + 1;
+    race_keys.push_back(other);
+  end
   race_start();
-  rule_index = 16'h0200;
+  rule_index = first_rule;
 
   // Fill with a commit behind every add
   full_before = brl_tb.u_sb.full_count;
@@ -514,8 +545,8 @@ static task automatic test_race_acl_stash();
     live[i] = (status == ST_OK);
     if (live[i]) taken.push_back(i);
   end
-  $display("race_acl_stash: %0d of %0d aimed rules held, %0d bucket slots and %0d stash entries",
-           taken.size(), count, 4 * brl_pkg::ACL_ENTRIES, brl_pkg::STASH_ENTRIES);
+  $display("race_acl_stash: tuple %0d holds %0d of %0d aimed rules, %0d bucket slots and %0d stash entries",
+           tuple, taken.size(), count, 4 * brl_pkg::ACL_ENTRIES, brl_pkg::STASH_ENTRIES);
   if (brl_tb.u_sb.full_count == full_before)
     fail("no table full, so the aimed rules did not share their buckets");
 
@@ -603,11 +634,26 @@ static task automatic test_race_acl_stash();
   acl_commit();
   acl_commit();
   acl_commit();
-  wait_commands();
   idle(200);
-  race_end();
-  check_acl_counts();
-  race_summary("race_acl_stash");
+
+  // Every rule out, stash included, so that the tuple takes a new mask
+  foreach (live[i]) begin
+    if (live[i]) acl_stage_del(.tuple(tuple), .key(keys[i]), .mask(mask));
+    live[i] = 1'b0;
+  end
+  acl_commit();
+  begin
+    acl_mask_t other_mask;
+    other_mask = make_mask(0, 8, 8, 0, 0, 0, 0);
+    acl_stage(.tuple(tuple), .key(base), .mask(other_mask), .prio(16'd1), .rule(rule_index),
+              .action(4'h2));
+    acl_commit();
+    idle(100);
+    acl_stage_del(.tuple(tuple), .key(base), .mask(other_mask));
+    acl_commit();
+  end
+  wait_commands();
+  idle(100);
 endtask
 
 // Version corner cases on rules spread over three tuples
@@ -687,6 +733,55 @@ static task automatic test_race_acl_versions();
     acl_commit();
   end
   repeat (4) acl_commit();
+
+  // Added, deleted and added again before one commit
+  for (int i = 3; i < 6; i++) begin
+    acl_stage(.tuple(spare_tuple[i]), .key(spares[i]), .mask(tuple_mask_for(spare_tuple[i])),
+              .prio(16'($urandom())), .rule(16'hBAC0 + 16'(i)), .action(4'hA));
+    acl_stage_del(.tuple(spare_tuple[i]), .key(spares[i]), .mask(tuple_mask_for(spare_tuple[i])));
+    acl_stage(.tuple(spare_tuple[i]), .key(spares[i]), .mask(tuple_mask_for(spare_tuple[i])),
+              .prio(16'($urandom())), .rule(16'hBAD8 + 16'(i)), .action(4'h9));
+  end
+  acl_commit();
+  idle(100);
+  for (int i = 3; i < 6; i++)
+  acl_stage_del(.tuple(spare_tuple[i]), .key(spares[i]), .mask(tuple_mask_for(spare_tuple[i])));
+  acl_commit();
+
+  // A tuple emptied and given a new mask while its old and new keys are looked up
+  begin
+    int tuple;
+    acl_mask_t first;
+    acl_mask_t second;
+    acl_key_t old_key;
+    acl_key_t new_key;
+    tuple = NUM_TUPLES - 3;
+    first = make_mask(1, 24, 24, 0, 16, 1, 0);
+    second = make_mask(0, 32, 8, 16, 0, 0, 1);
+    old_key = make_key(7, V4, v4(10, 5, 5, 5), v4(10, 6, 6, 6), 100, 200, 6, 3);
+    new_key = make_key(8, V4, v4(10, 5, 5, 5), v4(10, 6, 6, 6), 100, 200, 17, 3);
+    race_keys.push_back(old_key);
+    race_keys.push_back(new_key);
+    acl_stage(.tuple(tuple), .key(old_key), .mask(first), .prio(16'd900), .rule(16'h0901),
+              .action(4'h3));
+    acl_commit();
+    idle(100);
+    acl_stage_del(.tuple(tuple), .key(old_key), .mask(first));
+    acl_commit();
+    acl_stage(.tuple(tuple), .key(new_key), .mask(second), .prio(16'd901), .rule(16'h0902),
+              .action(4'h4));
+    idle(100);
+    acl_commit();
+    idle(100);
+    acl_stage_del(.tuple(tuple), .key(new_key), .mask(second));
+    acl_stage(.tuple(tuple), .key(old_key), .mask(first), .prio(16'd902), .rule(16'h0903),
+              .action(4'h5));
+    acl_commit();
+    acl_stage(.tuple(tuple), .key(old_key), .mask(first), .prio(16'd903), .rule(16'h0904),
+              .action(4'h6));
+    acl_commit();
+    idle(100);
+  end
 
   // A staged-only rule of the highest priority over live ones, gone before its commit
   for (int i = 0; i < 3; i++) begin
@@ -891,6 +986,26 @@ static task automatic test_race_vrf();
     key.vrf = vrfs[v] ^ 12'h1;
     race_keys.push_back(key);
   end
+
+  // A VRF whose rule of the same key lands in a bucket that VRF 0 lookups read
+  shared_vrf = -1;
+  for (int v = 1; v < NUM_VRF && shared_vrf < 0; v++) begin
+    acl_key_t key;
+    bit [31:0] home;
+    bit [31:0] other;
+    key = rule_key;
+    key.vrf = 12'(v);
+    home = acl_pair(rule_key, exact_vrf);
+    other = acl_pair(key, exact_vrf);
+    if (home[15:0] == other[15:0] || home[31:16] == other[31:16]) shared_vrf = v;
+  end
+  $display("race_vrf: VRF %0d shares an ACL bucket with VRF 0 for the same key", shared_vrf);
+  if (shared_vrf > 0) begin
+    acl_key_t key;
+    key = rule_key;
+    key.vrf = 12'(shared_vrf);
+    race_keys.push_back(key);
+  end
   race_start();
   for (int pass = 0; pass < 3; pass++) begin
     acl_key_t key;
@@ -903,6 +1018,11 @@ static task automatic test_race_vrf();
               .action(4'h2));
     acl_stage(.tuple(5), .key(key), .mask(any_vrf), .prio(16'd15), .rule(16'h00C1),
               .action(4'h3));
+    if (shared_vrf > 0) begin
+      key.vrf = 12'(shared_vrf);
+      acl_stage(.tuple(4), .key(key), .mask(exact_vrf), .prio(16'd30), .rule(16'h00D1),
+                .action(4'h4));
+    end
     acl_commit();
     idle(150);
     key.vrf = vrfs[pass%2];
@@ -912,6 +1032,10 @@ static task automatic test_race_vrf();
     key.vrf = vrfs[(pass+1)%2];
     acl_stage_del(.tuple(4), .key(key), .mask(exact_vrf));
     acl_stage_del(.tuple(5), .key(key), .mask(any_vrf));
+    if (shared_vrf > 0) begin
+      key.vrf = 12'(shared_vrf);
+      acl_stage_del(.tuple(4), .key(key), .mask(exact_vrf));
+    end
     acl_commit();
     idle(100);
   end
@@ -919,5 +1043,73 @@ static task automatic test_race_vrf();
   race_end();
   check_route_counts();
   check_acl_counts();
+  check_bank_words("race_vrf");
   race_summary("race_vrf");
+endtask
+
+// One key matched by a low rule that stays and a high rule that moves to another tuple at every
+// commit, with filler rules in the same batch so that cleanup runs long. A lookup that saw the
+// old high rule cleaned away before the new one is live would return the low rule, which
+// neither version gives.
+static task automatic test_race_acl_swap();
+  acl_mask_t exact;
+  acl_mask_t wide;
+  acl_key_t key;
+  acl_key_t fillers[$];
+  int high_tuple;
+  int rounds;
+  bit [15:0] high_prio;
+
+  race_setup();
+  table_setup();
+  rounds = 16;
+  void'($value$plusargs("ROUNDS=%d", rounds));
+  exact = make_mask(1, 32, 32, 16, 16, 1, 0);
+  wide = make_mask(0, 0, 8, 0, 0, 0, 0);
+  key = make_key(2, V4, v4(10, 3, 3, 3), v4(10, 200, 1, 1), 5000, 443, 6, 0);
+
+  repeat (4) race_keys.push_back(key);
+  begin
+    acl_key_t other;
+    other = key;
+    other.dport = 444;
+    race_keys.push_back(other);
+  end
+  race_start();
+
+  acl_stage(.tuple(1), .key(key), .mask(wide), .prio(16'd50), .rule(16'h0050), .action(4'h5));
+  high_tuple = 2;
+  high_prio = 16'd100;
+  acl_stage(.tuple(high_tuple), .key(key), .mask(exact), .prio(high_prio), .rule(16'h5000),
+            .action(4'hA));
+  acl_commit();
+
+  for (int round = 0; round < rounds; round++) begin
+    int batch;
+    batch = (round % 4 == 3) ? 0 : $urandom_range(40, 8);
+
+    // Old fillers out and new ones in, between the two halves of the swap
+    acl_stage_del(.tuple(high_tuple), .key(key), .mask(exact));
+    while (fillers.size() != 0) begin
+      acl_stage_del(.tuple(6), .key(fillers[0]), .mask(tuple_mask_for(6)));
+      void'(fillers.pop_front());
+    end
+    repeat (batch) begin
+      fillers.push_back(fresh_rule_key(6));
+      acl_stage(.tuple(6), .key(fillers[$]), .mask(tuple_mask_for(6)), .prio(16'($urandom())),
+                .rule(16'($urandom())), .action(4'($urandom())));
+      if (race_keys.size() < 12) race_keys.push_back(fillers[$]);
+    end
+    high_tuple = (high_tuple == 2) ? 5 : 2;
+    high_prio = (high_prio == 16'd100) ? 16'd200 : 16'd100;
+    acl_stage(.tuple(high_tuple), .key(key), .mask(exact), .prio(high_prio),
+              .rule(16'h5001 + 16'(round)), .action(4'(round)));
+    acl_commit();
+    if (round % 5 == 4) acl_commit();
+  end
+  wait_commands();
+  idle(200);
+  race_end();
+  check_acl_counts();
+  race_summary("race_acl_swap");
 endtask
