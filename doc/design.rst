@@ -823,6 +823,72 @@ cheap at 16K rules, the model masks the lookup once per tuple and keeps a 64-bit
 fold of each rule's masked key, so a rule costs one word compare unless its fold
 agrees, and only then is the whole key compared.
 
+Updates meeting lookups
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``race_*`` tests offer a lookup every clock, and each one looks up only the
+few entries that its commands change, so every command meets lookups of its
+own entries at every pipeline stage. The model alone accepts, for each result,
+any table between the lookup's first and last command in flight, so a result
+that flips back to the old table after an earlier one showed the new table
+would pass. These tests therefore turn on the scoreboard's order check (any
+test can with ``+ORDER_CHECK``). Because each command takes effect at one
+clock, a result must fit a table at least as new as the one the result before
+it fitted, for the route fields and the ACL fields separately. The check
+assigns each result the oldest table it fits, which never rejects a legal
+sequence.
+
+Some of them aim keys at chosen buckets. The host and ACL bucket hashes are
+affine over GF(2), so the test solves for the key bits that take a random key
+to the bucket pair it wants, calling ``host_hash`` and ``acl_hash`` of
+``brl_pkg``. This steers the stimulus only, and expected values still come from
+the model. Keys spread over two buckets of each way have 16 host slots, or 8
+ACL slots and the 4-entry stash, so a few more keys than that force moves, fill
+the stash and end in table full. The interface specification promises no table
+full at or below the rated capacity, which keys aimed this way can always
+break, so these tests allow it.
+
+=========================  ==================================================================
+Test                       Race
+=========================  ==================================================================
+``race_route_flap``        One prefix added, deleted and added again back to back, with
+                           duplicate adds and repeated deletes among them: a /32 under a /24
+                           that comes and goes, a /16 whose delete collapses two levels, an
+                           IPv6 /64, the /0, and a VRF whose /0 and only /8 meet at its root
+                           entry.
+``race_route_collapse``    Deep IPv4 and IPv6 chains deleted and the same shapes added at once
+                           in another VRF, so that freed arrays are taken again when their
+                           quarantine ends, and a child array that shrinks and grows under
+                           lookups of both siblings.
+``race_host_trie``         A /64 and a /128 of one address added and deleted in all six
+                           orders, alone, under a /0 and under a /48, and a host route that an
+                           IPv4 lookup normalizes to.
+``race_host_moves``        22 host routes aimed at 16 slots, so that adds move routes or are
+                           refused, with the /64 above them added and deleted now and then.
+``race_acl_stash``         Rules aimed at 8 slots and the stash of an IPv4 tuple and then an
+                           IPv6 tuple. A commit behind every displacing add, stash rules staged
+                           for delete while an add finds no room, freed stash entries taken
+                           again, rules staged for delete that later adds move, a replace,
+                           and the emptied tuple taking a new mask.
+``race_acl_versions``      A rule added and deleted before its commit, deleted and added again,
+                           four staged steps on one key, commits with nothing staged and back
+                           to back, and a tuple emptied and given a new mask.
+``race_acl_swap``          One key with a low rule that stays and a high rule that moves to
+                           another tuple at every commit, in batches of filler changes that
+                           make cleanup run long. A lookup that sees neither high rule returns
+                           the low one, which neither version gives.
+``race_acl_tie``           Equal priorities (0) in tuple 0, a low tuple, a high tuple and the
+                           last tuple, with the rules of the low and high tuples aimed into
+                           their stash.
+``race_vrf``               The same routes and rules in VRF 0 and the last VRF with different
+                           results, each VRF emptied and refilled under lookups of both. Where
+                           the build has a VRF whose host route or rule for the same key lands
+                           in a bucket that VRF 0 lookups read, it is placed there too.
+=========================  ==================================================================
+
+The route tests end by comparing the route counters and ``FREE_WORDS`` with the
+model's live arrays, and the ACL tests by comparing ``ACL_V0`` and ``ACL_V1``.
+
 Formal proofs
 -------------
 

@@ -266,7 +266,7 @@ static task automatic test_race_route_flap();
 
     // VRF 10 holds a /0 and one /8, so both live in or under its root entry
     route_add(.vrf(10), .pfx(v4(10, 0, 0, 0)), .len(8), .nh(nh | 20'h0A));
-    route_add(.vrf(10), .pfx(v4(0, 0, 0, 0)), .len(0), .nh(nh | 20'h0B));
+    route_add(.vrf(10), .pfx(v4(0, 0, 0, 0)), .len(0), .nh(nh));
     route_del(.vrf(10), .pfx(v4(10, 0, 0, 0)), .len(8));
     route_add(.vrf(10), .pfx(v4(10, 0, 0, 0)), .len(8), .nh(nh | 20'h0C));
     route_del(.vrf(10), .pfx(v4(0, 0, 0, 0)), .len(0));
@@ -365,12 +365,19 @@ static task automatic test_race_host_trie();
   race_keys.push_back(route_key_of(6, V6, host ^ (128'h1 << 64)));
   race_keys.push_back(route_key_of(7, V6, host));
   race_keys.push_back(route_key_of(6, V4, {96'b0, host[127:96]}));
+  race_keys.push_back(route_key_of(6, V4, v4(10, 1, 2, 3)));
+  race_keys.push_back(route_key_of(6, V6, 128'h0A01_0203 << 96));
   race_start();
 
   for (int pass = 0; pass < 4; pass++) begin
     brl_tb.u_cmd.gap_max = (pass == 1) ? 50 : 0;
     if (pass == 2) route_add(.vrf(6), .pfx('0), .len(0), .nh(20'h60000), .fam(V6));
     if (pass == 3) route_add(.vrf(6), .pfx(host), .len(48), .nh(20'h60048), .fam(V6));
+    // A host route whose address an IPv4 lookup normalizes to, beside an IPv4 /16
+    route_add(.vrf(6), .pfx(128'h0A01_0203 << 96), .len(128), .nh(20'h61128), .fam(V6));
+    route_add(.vrf(6), .pfx(v4(10, 1, 0, 0)), .len(16), .nh(20'h61016));
+    route_del(.vrf(6), .pfx(128'h0A01_0203 << 96), .len(128), .fam(V6));
+    route_del(.vrf(6), .pfx(v4(10, 1, 0, 0)), .len(16));
     foreach (orders[o]) begin
       bit [19:0] nh;
       nh = 20'((pass << 12) | (o << 4));
@@ -819,7 +826,7 @@ static task automatic test_race_acl_tie();
 
   race_setup();
   brl_tb.u_sb.full_allowed = 1'b1;
-  tie = 16'h4000;
+  tie = 16'h0000;
   low = 1;
   high = NUM_TUPLES - 1;
   second = NUM_TUPLES - 2;
@@ -854,7 +861,7 @@ static task automatic test_race_acl_tie();
   idle(300);
 
   // Tuple 0 covers the same lookups at the same priority, and goes again
-  acl_add_commit(0, wide_key, mid, tie, 16'h0E00, 4'h6, status);
+  acl_add_commit(0, wide_key, mid, tie, 16'h0000, 4'h0, status);
   idle(200);
   acl_stage_del(.tuple(0), .key(wide_key), .mask(mid));
   acl_commit();
