@@ -576,6 +576,7 @@ module brl_tests;
   `BRL_TEST(race_acl_tie)
   `BRL_TEST(race_vrf)
   `BRL_TEST(race_acl_swap)
+  `BRL_TEST(race_route_oom)
 
 `undef BRL_TEST
 
