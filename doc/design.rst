@@ -860,6 +860,11 @@ Test                       Race
                            in another VRF, so that freed arrays are taken again when their
                            quarantine ends, and a child array that shrinks and grows under
                            lookups of both siblings.
+``race_route_oom``         Level 0 filled with one node per VRF and family until adds are
+                           refused (small build only, because the large build's level 0
+                           outnumbers its VRF and family pairs), then deletes that each free a
+                           level-0 word with an add right behind that needs one and must
+                           succeed, because an allocation waits for its bank's quarantine.
 ``race_host_trie``         A /64 and a /128 of one address added and deleted in all six
                            orders, alone, under a /0 and under a /48, and a host route that an
                            IPv4 lookup normalizes to.
