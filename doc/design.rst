@@ -889,6 +889,8 @@ Test                       Race
                            results, each VRF emptied and refilled under lookups of both. Where
                            the build has a VRF whose host route or rule for the same key lands
                            in a bucket that VRF 0 lookups read, it is placed there too.
+``race_mixed``             Route and ACL commands on the same lookup keys in random order, so
+                           that both engines compete for idle slots.
 =========================  ==================================================================
 
 The route tests end by comparing the route counters and ``FREE_WORDS`` with the

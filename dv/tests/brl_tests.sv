@@ -577,6 +577,7 @@ module brl_tests;
   `BRL_TEST(race_vrf)
   `BRL_TEST(race_acl_swap)
   `BRL_TEST(race_route_oom)
+  `BRL_TEST(race_mixed)
 
 `undef BRL_TEST
 

@@ -1199,3 +1199,50 @@ static task automatic test_race_route_oom();
   check_bank_words("race_route_oom");
   race_summary("race_route_oom");
 endtask
+
+// Route and ACL commands on the same lookup keys in random order, so that both engines
+// compete for idle slots while every key is looked up in turn
+static task automatic test_race_mixed();
+  acl_key_t keys[$];
+  int key_tuple[$];
+  int steps;
+
+  race_setup();
+  table_setup();
+  steps = 300;
+  void'($value$plusargs("STEPS=%d", steps));
+  for (int i = 0; i < 12; i++) begin
+    int tuple;
+    tuple = (i % 3 == 2) ? 3 : 1;
+    keys.push_back(fresh_rule_key(tuple));
+    key_tuple.push_back(tuple);
+    race_keys.push_back(keys[i]);
+  end
+  race_start();
+
+  for (int step = 0; step < steps; step++) begin
+    int i;
+    int len;
+    i = $urandom_range(keys.size() - 1);
+    len = keys[i].fam ? 48 : 24;
+    case ($urandom_range(9))
+      0, 1: route_add(.vrf(keys[i].vrf), .pfx(keys[i].dst), .len(len), .nh(20'($urandom())),
+                      .fam(keys[i].fam));
+      2: route_add(.vrf(keys[i].vrf), .pfx(keys[i].dst), .len(len + 8), .nh(20'($urandom())),
+                   .fam(keys[i].fam));
+      3: route_del(.vrf(keys[i].vrf), .pfx(keys[i].dst), .len(len), .fam(keys[i].fam));
+      4: route_del(.vrf(keys[i].vrf), .pfx(keys[i].dst), .len(len + 8), .fam(keys[i].fam));
+      5, 6:
+      acl_stage(.tuple(key_tuple[i]), .key(keys[i]), .mask(tuple_mask_for(key_tuple[i])),
+                .prio(16'($urandom())), .rule(16'($urandom())), .action(4'($urandom())));
+      7: acl_stage_del(.tuple(key_tuple[i]), .key(keys[i]), .mask(tuple_mask_for(key_tuple[i])));
+      default: acl_commit();
+    endcase
+  end
+  wait_commands();
+  race_end();
+  check_route_counts();
+  check_bank_words("race_mixed");
+  check_acl_counts();
+  race_summary("race_mixed");
+endtask
