@@ -864,7 +864,9 @@ Test                       Race
                            refused (small build only, because the large build's level 0
                            outnumbers its VRF and family pairs), then deletes that each free a
                            level-0 word with an add right behind that needs one and must
-                           succeed, because an allocation waits for its bank's quarantine.
+                           succeed. The add's own walk outlasts the quarantine, so its
+                           allocation never has to wait (``cov_alloc_waits_quarantine`` is not
+                           hit by this test).
 ``race_host_trie``         A /64 and a /128 of one address added and deleted in all six
                            orders, alone, under a /0 and under a /48, and a host route that an
                            IPv4 lookup normalizes to.
@@ -895,6 +897,10 @@ Test                       Race
 
 The route tests end by comparing the route counters and ``FREE_WORDS`` with the
 model's live arrays, and the ACL tests by comparing ``ACL_V0`` and ``ACL_V1``.
+In a coverage run of seed 11 on the small build, ``race_host_moves`` moved a
+host route 26 times, ``race_acl_stash`` placed 16 rules in a stash and matched
+stash entries in 1,624 clocks, and ``race_acl_tie`` saw tuples tie in 3,184
+clocks. No race test reaches a displacement chain of eight moves.
 
 Formal proofs
 -------------
