@@ -897,10 +897,11 @@ Test                       Race
 
 The route tests end by comparing the route counters and ``FREE_WORDS`` with the
 model's live arrays, and the ACL tests by comparing ``ACL_V0`` and ``ACL_V1``.
-In a coverage run of seed 11 on the small build, ``race_host_moves`` moved a
-host route 26 times, ``race_acl_stash`` placed 16 rules in a stash and matched
-stash entries in 1,624 clocks, and ``race_acl_tie`` saw tuples tie in 3,184
-clocks. No race test reaches a displacement chain of eight moves.
+In a coverage run of seed 11 on the small build (``make test COVERAGE=1``),
+``race_host_moves`` hit ``cov_host_cuckoo_move`` 26 times, ``race_acl_stash``
+hit ``cov_insert_stash`` 16 times and ``cov_stash_match`` 1,624 times, and
+``race_acl_tie`` hit ``cov_tuple_tie`` 3,184 times. No race test hits
+``cov_insert_displace_8``.
 
 Formal proofs
 -------------
