@@ -260,7 +260,7 @@ module brl_tb_scoreboard
         route_floor_seq = seq;
       end else begin
         order_violations++;
-        fail($sformatf("route order: %s seen %s, a table older than seq %0d that an earlier result showed",
+        fail($sformatf("route order: %s seen %s, older than the table of seq %0d shown before",
                        request_text(request), answer_text(result), route_floor_seq));
       end
     end
@@ -282,7 +282,7 @@ module brl_tb_scoreboard
         acl_floor_seq = seq;
       end else begin
         order_violations++;
-        fail($sformatf("acl order: %s seen %s, a version older than seq %0d that an earlier result showed",
+        fail($sformatf("acl order: %s seen %s, older than the version of seq %0d shown before",
                        request_text(request), answer_text(result), acl_floor_seq));
       end
     end

@@ -552,7 +552,7 @@ static task automatic stash_scenario(input int tuple, input acl_mask_t mask, inp
     live[i] = (status == ST_OK);
     if (live[i]) taken.push_back(i);
   end
-  $display("race_acl_stash: tuple %0d holds %0d of %0d aimed rules, %0d bucket slots and %0d stash entries",
+  $display("race_acl_stash: tuple %0d holds %0d of %0d aimed rules in %0d slots and %0d stash",
            tuple, taken.size(), count, 4 * brl_pkg::ACL_ENTRIES, brl_pkg::STASH_ENTRIES);
   if (brl_tb.u_sb.full_count == full_before)
     fail("no table full, so the aimed rules did not share their buckets");
@@ -1137,8 +1137,9 @@ static task automatic test_race_route_oom();
   usable = bank_free_at_init[0] - 120;
   pairs = 2 * NUM_VRF;
   if (usable + 16 > pairs) begin
-    $display("race_route_oom: level 0 has %0d words for adds and only %0d VRF and family pairs, so this build runs 64 pairs and never reaches table full",
+    $display("race_route_oom: level 0 has %0d words for adds and %0d VRF and family pairs,",
              usable, pairs);
+    $display("race_route_oom: so this build runs 64 pairs and never reaches table full");
     pairs = 64;
   end
   foreach (table_vrfs[i]) begin
