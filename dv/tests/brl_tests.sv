@@ -487,6 +487,7 @@ module brl_tests;
   `include "brl_tests_port.svh"
   `include "brl_tests_port2.svh"
   `include "brl_tests_profile.svh"
+  `include "brl_tests_race.svh"
 
   endclass
 
@@ -579,6 +580,17 @@ module brl_tests;
   `BRL_TEST(init_ready_edge)
   `BRL_TEST(cmd_tags)
   `BRL_TEST(counter_clear_edge)
+  `BRL_TEST(race_route_flap)
+  `BRL_TEST(race_route_collapse)
+  `BRL_TEST(race_host_trie)
+  `BRL_TEST(race_host_moves)
+  `BRL_TEST(race_acl_stash)
+  `BRL_TEST(race_acl_versions)
+  `BRL_TEST(race_acl_tie)
+  `BRL_TEST(race_vrf)
+  `BRL_TEST(race_acl_swap)
+  `BRL_TEST(race_route_oom)
+  `BRL_TEST(race_mixed)
 
 `undef BRL_TEST
 
