@@ -841,8 +841,8 @@ few entries that its commands change, so every command meets lookups of its
 own entries at every pipeline stage. The model alone accepts, for each result,
 any table between the lookup's first and last command in flight, so a result
 that flips back to the old table after an earlier one showed the new table
-would pass. These tests therefore turn on the scoreboard's order check (any
-test can with ``+ORDER_CHECK``). Because each command takes effect at one
+would pass. The scoreboard's order check catches that, and it is on in every
+test (``+NO_ORDER_CHECK`` turns it off). Because each command takes effect at one
 clock, a result must fit a table at least as new as the one the result before
 it fitted, for the route fields and the ACL fields separately. The check
 assigns each result the oldest table it fits, which never rejects a legal

@@ -98,7 +98,7 @@ module brl_tb_scoreboard
   int resets_seen;
 
   // Visibility order. Each command takes effect at one clock, so the table states that
-  // results reflect never step back in request order. Off unless a test or +ORDER_CHECK asks.
+  // results reflect never step back in request order. On unless +NO_ORDER_CHECK is given.
   bit order_check;
   int route_floor_seq;
   int acl_floor_seq;
@@ -185,7 +185,7 @@ module brl_tb_scoreboard
     results_unchecked = 0;
     check_period = 1;
     resets_seen = 0;
-    order_check = $test$plusargs("ORDER_CHECK");
+    order_check = !$test$plusargs("NO_ORDER_CHECK");
     order_violations = 0;
     latency_min = 1 << 30;
     latency_max = 0;
