@@ -22,6 +22,8 @@ typedef struct packed {
   int v6_high;
   int host_low;
   int host_high;
+  bit version;
+  bit version_either;
 } port_counts_t;
 
 // Port monitor state
@@ -71,10 +73,13 @@ static function automatic port_counts_t counts_now();
   counts.v6_high = route_count_v6;
   counts.host_low = host_count;
   counts.host_high = host_count;
+  counts.version = acl_active_version;
+  counts.version_either = 1'b0;
   foreach (brl_tb.u_sb.in_flight[i]) begin
     cmd_t cmd;
     cmd = brl_tb.u_sb.in_flight[i].cmd;
     if (cmd.invalid) continue;
+    if (cmd.opcode == OP_ACL_COMMIT) counts.version_either = 1'b1;
     if (cmd.opcode != OP_ROUTE_ADD && cmd.opcode != OP_ROUTE_DEL) continue;
     if (!cmd.fam) count_range(cmd.opcode, counts.v4_low, counts.v4_high);
     else if (cmd.len == 128)
@@ -723,7 +728,19 @@ static task automatic check_read(input bit [11:0] addr, input bit [31:0] data,
   case (addr)
     REG_ID: check_equal("ID under traffic", data, ID_VALUE);
     REG_VERSION: check_equal("VERSION under traffic", data, VERSION_VALUE);
-    REG_STATUS: if (!data[0]) fail("STATUS init done low under traffic");
+    REG_STATUS: begin
+      bit version_seen[2];
+      version_seen = '{1'b0, 1'b0};
+      for (longint clock = address_clock - 1; clock <= valid_clock; clock++) begin
+        port_counts_t counts;
+        counts = counts_at(clock);
+        version_seen[counts.version] = 1'b1;
+        if (counts.version_either) version_seen[!counts.version] = 1'b1;
+      end
+      if (!data[0]) fail("STATUS init done low under traffic");
+      if (!version_seen[data[3]])
+        fail($sformatf("STATUS active version %0d with no commit in flight to give it", data[3]));
+    end
     REG_CONTROL: check_equal("CONTROL under traffic", data, 32'h9);
     REG_CPL_OK, REG_CPL_FULL, REG_CPL_NOTFOUND, REG_CPL_DUPLICATE, REG_CPL_INVALID: begin
       int index;
