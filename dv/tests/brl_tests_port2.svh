@@ -588,7 +588,10 @@ static task automatic test_axil_timing();
              unlisted[i] & 12'hFFC, aligned);
     if (data != 0 && data != aligned)
       fail($sformatf(
-           "unaligned read of 0x%03h gave 0x%08h, neither zero nor 0x%08h", unlisted[i], data, aligned
+           "unaligned read of 0x%03h gave 0x%08h, neither zero nor 0x%08h",
+           unlisted[i],
+           data,
+           aligned
            ));
   end
   read_quiet(REG_CONTROL, control);
@@ -763,7 +766,10 @@ static task automatic check_read(input bit [11:0] addr, input bit [31:0] data,
     REG_MALFORMED:
     if (data < low.malformed_done || data > high.malformed_sent)
       fail($sformatf(
-           "MALFORMED read %0d, %0d completed and %0d sent", data, low.malformed_done, high.malformed_sent
+           "MALFORMED read %0d, %0d completed and %0d sent",
+           data,
+           low.malformed_done,
+           high.malformed_sent
            ));
     REG_LOOKUPS: begin
       port_counts_t early;
@@ -1070,8 +1076,8 @@ static task automatic test_cpl_backlog();
   stream_stop = 1'b1;
   drain();
   port_watch = 1'b0;
-  $display("cpl_backlog: %0d commands completed in order, %0d accepted before the stall", last_seq(),
-           accepted_at_stall);
+  $display("cpl_backlog: %0d commands completed in order, %0d accepted before the stall",
+           last_seq(), accepted_at_stall);
   check_route_counts();
   reg_expect(REG_CPL_OK, status_count[ST_OK], "CPL_OK");
   reg_expect(REG_CPL_INVALID, status_count[ST_INVALID], "CPL_INVALID");
@@ -1212,7 +1218,8 @@ static task automatic test_result_credits();
   // Random result backpressure with requests every clock, then held off again
   brl_tb.u_lookup.res_ready_percent = 30;
   repeat (3000) begin
-    if (brl_tb.u_lookup.pending.size() < 50) void'(brl_tb.u_lookup.post(random_v4_key(), tags[$urandom_range(7)]));
+    if (brl_tb.u_lookup.pending.size() < 50)
+      void'(brl_tb.u_lookup.post(random_v4_key(), tags[$urandom_range(7)]));
     @(posedge brl_tb.clk);
   end
   hold_until_stalled("held off again", again);
@@ -1664,7 +1671,8 @@ static task automatic test_reset_ports();
   end
   if (!brl_tb.axil_bvalid || !brl_tb.axil_rvalid)
     fail("register responses were not both waiting before the reset");
-  if (!brl_tb.res_valid || !brl_tb.cpl_tvalid) fail("result or completion not waiting before the reset");
+  if (!brl_tb.res_valid || !brl_tb.cpl_tvalid)
+    fail("result or completion not waiting before the reset");
   $display("reset_ports: %0d results and %0d commands held when the reset came", capacity_before,
            commands_before);
 
