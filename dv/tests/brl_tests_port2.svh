@@ -22,6 +22,8 @@ typedef struct packed {
   int v6_high;
   int host_low;
   int host_high;
+  bit version;
+  bit version_either;
 } port_counts_t;
 
 // Port monitor state
@@ -71,10 +73,13 @@ static function automatic port_counts_t counts_now();
   counts.v6_high = route_count_v6;
   counts.host_low = host_count;
   counts.host_high = host_count;
+  counts.version = acl_active_version;
+  counts.version_either = 1'b0;
   foreach (brl_tb.u_sb.in_flight[i]) begin
     cmd_t cmd;
     cmd = brl_tb.u_sb.in_flight[i].cmd;
     if (cmd.invalid) continue;
+    if (cmd.opcode == OP_ACL_COMMIT) counts.version_either = 1'b1;
     if (cmd.opcode != OP_ROUTE_ADD && cmd.opcode != OP_ROUTE_DEL) continue;
     if (!cmd.fam) count_range(cmd.opcode, counts.v4_low, counts.v4_high);
     else if (cmd.len == 128)
@@ -583,7 +588,10 @@ static task automatic test_axil_timing();
              unlisted[i] & 12'hFFC, aligned);
     if (data != 0 && data != aligned)
       fail($sformatf(
-           "unaligned read of 0x%03h gave 0x%08h, neither zero nor 0x%08h", unlisted[i], data, aligned
+           "unaligned read of 0x%03h gave 0x%08h, neither zero nor 0x%08h",
+           unlisted[i],
+           data,
+           aligned
            ));
   end
   read_quiet(REG_CONTROL, control);
@@ -723,7 +731,19 @@ static task automatic check_read(input bit [11:0] addr, input bit [31:0] data,
   case (addr)
     REG_ID: check_equal("ID under traffic", data, ID_VALUE);
     REG_VERSION: check_equal("VERSION under traffic", data, VERSION_VALUE);
-    REG_STATUS: if (!data[0]) fail("STATUS init done low under traffic");
+    REG_STATUS: begin
+      bit version_seen[2];
+      version_seen = '{1'b0, 1'b0};
+      for (longint clock = address_clock - 1; clock <= valid_clock; clock++) begin
+        port_counts_t counts;
+        counts = counts_at(clock);
+        version_seen[counts.version] = 1'b1;
+        if (counts.version_either) version_seen[!counts.version] = 1'b1;
+      end
+      if (!data[0]) fail("STATUS init done low under traffic");
+      if (!version_seen[data[3]])
+        fail($sformatf("STATUS active version %0d with no commit in flight to give it", data[3]));
+    end
     REG_CONTROL: check_equal("CONTROL under traffic", data, 32'h9);
     REG_CPL_OK, REG_CPL_FULL, REG_CPL_NOTFOUND, REG_CPL_DUPLICATE, REG_CPL_INVALID: begin
       int index;
@@ -746,7 +766,10 @@ static task automatic check_read(input bit [11:0] addr, input bit [31:0] data,
     REG_MALFORMED:
     if (data < low.malformed_done || data > high.malformed_sent)
       fail($sformatf(
-           "MALFORMED read %0d, %0d completed and %0d sent", data, low.malformed_done, high.malformed_sent
+           "MALFORMED read %0d, %0d completed and %0d sent",
+           data,
+           low.malformed_done,
+           high.malformed_sent
            ));
     REG_LOOKUPS: begin
       port_counts_t early;
@@ -1053,8 +1076,8 @@ static task automatic test_cpl_backlog();
   stream_stop = 1'b1;
   drain();
   port_watch = 1'b0;
-  $display("cpl_backlog: %0d commands completed in order, %0d accepted before the stall", last_seq(),
-           accepted_at_stall);
+  $display("cpl_backlog: %0d commands completed in order, %0d accepted before the stall",
+           last_seq(), accepted_at_stall);
   check_route_counts();
   reg_expect(REG_CPL_OK, status_count[ST_OK], "CPL_OK");
   reg_expect(REG_CPL_INVALID, status_count[ST_INVALID], "CPL_INVALID");
@@ -1195,7 +1218,8 @@ static task automatic test_result_credits();
   // Random result backpressure with requests every clock, then held off again
   brl_tb.u_lookup.res_ready_percent = 30;
   repeat (3000) begin
-    if (brl_tb.u_lookup.pending.size() < 50) void'(brl_tb.u_lookup.post(random_v4_key(), tags[$urandom_range(7)]));
+    if (brl_tb.u_lookup.pending.size() < 50)
+      void'(brl_tb.u_lookup.post(random_v4_key(), tags[$urandom_range(7)]));
     @(posedge brl_tb.clk);
   end
   hold_until_stalled("held off again", again);
@@ -1647,7 +1671,8 @@ static task automatic test_reset_ports();
   end
   if (!brl_tb.axil_bvalid || !brl_tb.axil_rvalid)
     fail("register responses were not both waiting before the reset");
-  if (!brl_tb.res_valid || !brl_tb.cpl_tvalid) fail("result or completion not waiting before the reset");
+  if (!brl_tb.res_valid || !brl_tb.cpl_tvalid)
+    fail("result or completion not waiting before the reset");
   $display("reset_ports: %0d results and %0d commands held when the reset came", capacity_before,
            commands_before);
 
