@@ -1,6 +1,8 @@
 # Barite-LPM build targets
 BUILD ?= small
 SEED ?= 11
+# Seeds run after SEED on the same compile, as in make test EXTRA_SEEDS="3 5"
+EXTRA_SEEDS ?=
 JOBS ?= $(shell nproc)
 OUT := build/$(BUILD)
 RTL_F := rtl/brl_$(BUILD).f
@@ -40,19 +42,23 @@ lint:
 	done
 
 test:
-	@BUILD=$(BUILD) SEED=$(SEED) JOBS=$(JOBS) SIM_FLAGS="$(SIM_FLAGS)$(if $(COVERAGE), $(COVERAGE_FLAGS))" \
+	@BUILD=$(BUILD) SEED=$(SEED) EXTRA_SEEDS="$(EXTRA_SEEDS)" JOBS=$(JOBS) \
+	  SIM_FLAGS="$(SIM_FLAGS)$(if $(COVERAGE), $(COVERAGE_FLAGS))" \
 	  UNIT_TESTS="$(UNIT_TESTS)" TOP_TESTS="$(TOP_TESTS)" dv/scripts/run_tests.sh
 
 # Both builds at once, each with half the jobs; the count lines close the output.
-# COVERAGE_BUILD names the build that is compiled with coverage.
+# COVERAGE_BUILD names the build that is compiled with coverage, and
+# EXTRA_SEEDS_BUILD the one that also runs EXTRA_SEEDS.
 COVERAGE_BUILD ?=
+EXTRA_SEEDS_BUILD ?=
 
 test-builds:
 	@mkdir -p build; pids=""; \
 	for b in $(BUILDS); do \
 	  coverage=""; [ "$$b" = "$(COVERAGE_BUILD)" ] && coverage=1; \
+	  seeds=""; [ "$$b" = "$(EXTRA_SEEDS_BUILD)" ] && seeds="$(EXTRA_SEEDS)"; \
 	  $(MAKE) --no-print-directory test BUILD=$$b SEED=$(SEED) JOBS=$$(( ($(JOBS) + 1) / 2 )) \
-	    COVERAGE=$$coverage >build/test-$$b.log 2>&1 & pids="$$pids $$!"; \
+	    COVERAGE=$$coverage EXTRA_SEEDS="$$seeds" >build/test-$$b.log 2>&1 & pids="$$pids $$!"; \
 	done; \
 	status=0; for pid in $$pids; do wait $$pid || status=1; done; \
 	for b in $(BUILDS); do grep -v "^test-" build/test-$$b.log; done; \

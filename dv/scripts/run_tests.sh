@@ -5,12 +5,27 @@ set -u
 BUILD=${BUILD:-small}
 SEED=${SEED:-11}
 OUT=${OUT_DIR:-build/$BUILD}
+
+# Further seeds run on the same builds. Their logs and coverage data go in
+# logs/seed<n>/ and their results are named <test>@<n>, so make coverage reads
+# the first seed's data only.
+SEEDS=$SEED
+for extra in ${EXTRA_SEEDS:-}; do
+  [[ " $SEEDS " == *" $extra "* ]] || SEEDS="$SEEDS $extra"
+done
 RTL_F=rtl/brl_$BUILD.f
 DEFINES=""
 [ "$BUILD" = large ] && DEFINES="+define+BRL_BUILD_LARGE"
 KNOWN=dv/tests/known_issues.txt
-PLUSARGS="+SEED=$SEED +verilator+seed+$SEED +verilator+rand+reset+2 ${EXTRA_PLUSARGS:-}"
 mkdir -p "$OUT/logs"
+
+seed_logs() {
+  if [ "$1" = "$SEED" ]; then echo "$OUT/logs"; else echo "$OUT/logs/seed$1"; fi
+}
+
+seed_name() {
+  if [ "$2" = "$SEED" ]; then echo "$1"; else echo "$1@$2"; fi
+}
 
 pass=0
 fail=0
@@ -113,22 +128,27 @@ run_one() {
   echo $((SECONDS - start)) >"${log%.log}.seconds"
 }
 
-for unit in ${UNIT_TESTS:-}; do
-  dir=$OUT/unit/$unit
-  if [ -f "$dir.ok" ]; then
-    run_one "$dir/Vtb_$unit" "$OUT/logs/unit_$unit.log" &
-  else
-    cp "$dir.build.log" "$OUT/logs/unit_$unit.log"
-  fi
-  while [ "$(jobs -r | wc -l)" -ge "${JOBS:-4}" ]; do sleep 1; done
-done
-for test in ${TOP_TESTS:-}; do
-  if [ -f "$OUT/tb.ok" ]; then
-    run_one "$OUT/tb/Vbrl_tb" "$OUT/logs/$test.log" +TEST=$test &
-  else
-    cp "$OUT/tb.build.log" "$OUT/logs/$test.log"
-  fi
-  while [ "$(jobs -r | wc -l)" -ge "${JOBS:-4}" ]; do sleep 1; done
+for seed in $SEEDS; do
+  logs=$(seed_logs "$seed")
+  mkdir -p "$logs"
+  PLUSARGS="+SEED=$seed +verilator+seed+$seed +verilator+rand+reset+2 ${EXTRA_PLUSARGS:-}"
+  for unit in ${UNIT_TESTS:-}; do
+    dir=$OUT/unit/$unit
+    if [ -f "$dir.ok" ]; then
+      run_one "$dir/Vtb_$unit" "$logs/unit_$unit.log" &
+    else
+      cp "$dir.build.log" "$logs/unit_$unit.log"
+    fi
+    while [ "$(jobs -r | wc -l)" -ge "${JOBS:-4}" ]; do sleep 1; done
+  done
+  for test in ${TOP_TESTS:-}; do
+    if [ -f "$OUT/tb.ok" ]; then
+      run_one "$OUT/tb/Vbrl_tb" "$logs/$test.log" +TEST=$test &
+    else
+      cp "$OUT/tb.build.log" "$logs/$test.log"
+    fi
+    while [ "$(jobs -r | wc -l)" -ge "${JOBS:-4}" ]; do sleep 1; done
+  done
 done
 wait
 
@@ -140,11 +160,14 @@ python3 dv/scripts/hash_columns.py >"$OUT/logs/hash_columns.log" 2>&1
 for unit in ${UNIT_TESTS:-}; do
   [ -f "$OUT/unit/$unit.seconds" ] && echo "build: unit_$unit $(cat "$OUT/unit/$unit.seconds") s"
 done
-for unit in ${UNIT_TESTS:-}; do
-  record "unit_$unit" "$OUT/logs/unit_$unit.log"
-done
-for test in ${TOP_TESTS:-}; do
-  record "$test" "$OUT/logs/$test.log"
+for seed in $SEEDS; do
+  logs=$(seed_logs "$seed")
+  for unit in ${UNIT_TESTS:-}; do
+    record "$(seed_name "unit_$unit" "$seed")" "$logs/unit_$unit.log"
+  done
+  for test in ${TOP_TESTS:-}; do
+    record "$(seed_name "$test" "$seed")" "$logs/$test.log"
+  done
 done
 record hash_columns "$OUT/logs/hash_columns.log"
 

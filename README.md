@@ -45,6 +45,7 @@ design review in `doc/design_review.rst`.
 ```
 make lint                       # Verilator -Wall and slang, both builds; Verible format check
 make test BUILD=small SEED=11   # unit and top-level tests of one build
+make test EXTRA_SEEDS="3 5"     # the same, then seeds 3 and 5 on the same compile
 make test-builds SEED=11        # both builds' tests in parallel
 make elab                       # Yosys elaboration: no latch, loop, undriven or multi-driven net
 make coverage                   # line, branch and cover-point coverage of the CI tests
@@ -57,14 +58,17 @@ make perf                       # long tests: full-size figures, capacity and al
 ```
 
 CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test-builds
-SEED=11 COVERAGE_BUILD=small` (the tests of both builds, the small build's
-compiled with coverage), `make coverage COVERAGE_FROM=build/small` (which merges
-the data of that run instead of building the tests again), `make formal` (beside
+SEED=11 COVERAGE_BUILD=small EXTRA_SEEDS=3 EXTRA_SEEDS_BUILD=small` (the tests of
+both builds at seed 11, the small build's compiled with coverage and run again at
+seed 3), `make coverage COVERAGE_FROM=build/small` (which merges the seed-11
+data of that run instead of building the tests again), `make formal` (beside
 the test builds) and `make mutants`, and prints the wall time of each step.
 Every test prints `TEST PASSED` or `TEST FAILED`, and each build's run closes
 with a count line. The run includes `hash_columns`, which checks the index columns of the
-ACL and host hashes of every build. A test listed in `dv/tests/known_issues.txt` may fail
-without failing the run. None is listed now.
+ACL and host hashes of every build. A run at a further seed is named after its test and seed
+(`route_random@3`), and its logs go in `build/<build>/logs/seed<n>/`. A test
+listed in `dv/tests/known_issues.txt` may fail without failing the run. None is
+listed now.
 
 ## Measured results
 
