@@ -732,7 +732,9 @@ COVERAGE_BUILD=small`` compiles the small build's tests with the coverage
 flags, and ``make coverage COVERAGE_FROM=build/small`` merges the data of that
 run. In this form the target also fails when a test of that run neither passed
 nor is listed as a known issue, or when a data file is older than its test
-binary.
+binary. CI runs the small build's tests at seed 17 too, on the same compile,
+and that run keeps its data apart (``logs/seed17/``), so the figures come from
+seed 11 alone.
 
 The cover points are the named ``cover property`` statements of the checkers
 in ``dv/sva``. The script prints every one of them with its hit count. A cover

@@ -58,15 +58,15 @@ make perf                       # long tests: full-size figures, capacity and al
 ```
 
 CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test-builds
-SEED=11 COVERAGE_BUILD=small EXTRA_SEEDS=3 EXTRA_SEEDS_BUILD=small` (the tests of
+SEED=11 COVERAGE_BUILD=small EXTRA_SEEDS=17 EXTRA_SEEDS_BUILD=small` (the tests of
 both builds at seed 11, the small build's compiled with coverage and run again at
-seed 3), `make coverage COVERAGE_FROM=build/small` (which merges the seed-11
+seed 17), `make coverage COVERAGE_FROM=build/small` (which merges the seed-11
 data of that run instead of building the tests again), `make formal` (beside
 the test builds) and `make mutants`, and prints the wall time of each step.
 Every test prints `TEST PASSED` or `TEST FAILED`, and each build's run closes
 with a count line. The run includes `hash_columns`, which checks the index columns of the
 ACL and host hashes of every build. A run at a further seed is named after its test and seed
-(`route_random@3`), and its logs go in `build/<build>/logs/seed<n>/`. A test
+(`route_random@17`), and its logs go in `build/<build>/logs/seed<n>/`. A test
 listed in `dv/tests/known_issues.txt` may fail without failing the run. None is
 listed now.
 
