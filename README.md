@@ -97,6 +97,7 @@ figure is from the current sources.
 | Cells, small build | budget of about 190K in the architecture, per unit below | 178,771 cells and 143 SRAM macros | `make synth BUILD=small` |
 | Setup slack at 400 MHz, slow corner | no negative slack | +689 ps on clocked paths; see known issues for the reset | `make synth BUILD=small` |
 | Cells, large build | none | 407,787 cells and 1,548 SRAM macros (brl_acl_probe 173,596, brl_lpm_pipe 99,838, brl_acl_upd 83,857, brl_lpm_upd 25,878, brl_alloc 13,514, brl_cmd 7,188, brl_key 3,788, glue 128), with the current level profile and before the hash change | `make synth BUILD=large` |
+| Small build on other seeds | every test passes | all 20 tests pass at seeds 1 to 8, 11 and 17 on one compile (201 passed with `hash_columns`); one seed's tests take 82 to 303 s of simulation in all | `make test BUILD=small EXTRA_SEEDS="1 2 3 4 5 6 7 8 17"` |
 | Line and branch coverage | 90% each | 96.9% of lines (2,336 of 2,411) and 98.1% of branches (704 of 718); 55 of 55 cover points hit | `make coverage` |
 | Simulation speed, large build, 90% lookups | 20,000 clocks per second | 20,410 and 28,814 (`route_random` in two CI runs), 21,378 (`route_random` in `make perf`); long tests 22,017 (`cap_acl`), 24,061 (`perf_acl_load`) and 25,964 (`cap_host`) | every test prints it (`make test`, `make perf`) |
 | CI wall-clock time | about 10 minutes | 897 s (15 min) for all six targets on a clean clone with an empty HOME; 862 s in the run before | `.ci/run` |
@@ -195,7 +196,11 @@ known after reset, and 13 commands and 26 lookups match the model.
   backtracking, so table full can come while another path exists. In
   `acl_fill`, tuple 0 of the small build held 447 rules in its 512 slots
   when it had answered table full 9 times (456 adds), and in the large build
-  1,695 of 2,048 (1,704 adds), both above the rated 50%.
+  1,695 of 2,048 (1,704 adds), both above the rated 50%. In `unit_lpm_upd`,
+  40 host routes crowded into four buckets per way (32 slots) made no cuckoo
+  move at seeds 17, 23 and 26 of seeds 1 to 30, because the search missed
+  the few adds that needed one near the end. The bench now draws such a set
+  again, up to four times, until an add makes a move.
 - In the formal build, way 1 of the one-bit ACL hash sees 11 of the 315 key
   bits and the two host ways hash alike, which `hash_columns` allows there
   only (see `doc/design.rst`).
@@ -214,5 +219,6 @@ known after reset, and 13 commands and 26 lookups match the model.
   run in simulation only. The reset checks of the checkers and of the
   testbench start at the second rising edge of a reset, because in simulation
   a reset that is already low at time 0 reaches the flops behind the reset
-  synchronizer only at the first rising edge. CI and `make perf` run seed 11
-  only.
+  synchronizer only at the first rising edge.
+- CI runs the large build's tests at seed 11 only, and the figures of
+  `make perf` come from seed 11.
