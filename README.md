@@ -94,6 +94,7 @@ figure is from the current sources.
 | Route capacity, /48s first | 256K IPv4 and 64K IPv6 | 65,536 lone IPv6 /48s, then 262,144 IPv4 prefixes: no table full, every prefix matches | `cap_v6_48` (`make perf`, large build, 98 min) |
 | Rotated fill, small build | no table full | 16,384 /24s in rotation over 1,024 nodes, no table full | `rotated_fill` (`make perf`) |
 | Route flap, small build | no table full, no lost words | 20,000 add and delete pairs at 83.6 clocks per command, no table full, free words per bank unchanged | `route_flap` (`make perf`) |
+| Small build's long tests at seed 3 | as for seed 11 | all four pass. `route_flap` 83.7 clocks per command with no table full and free words unchanged, `rotated_fill` no table full, `route_churn` first table full at 5,412 of 32,768 result slots (16.5%) and no leak, `perf_acl_load` 95.7 clocks over 204 inserts | `make perf PERF_LARGE= SEED=3` |
 | Cells, small build | budget of about 190K in the architecture, per unit below | 178,771 cells and 143 SRAM macros | `make synth BUILD=small` |
 | Setup slack at 400 MHz, slow corner | no negative slack | +689 ps on clocked paths; see known issues for the reset | `make synth BUILD=small` |
 | Cells, large build | none | 407,787 cells and 1,548 SRAM macros (brl_acl_probe 173,596, brl_lpm_pipe 99,838, brl_acl_upd 83,857, brl_lpm_upd 25,878, brl_alloc 13,514, brl_cmd 7,188, brl_key 3,788, glue 128), with the current level profile and before the hash change | `make synth BUILD=large` |
@@ -220,5 +221,6 @@ known after reset, and 13 commands and 26 lookups match the model.
   testbench start at the second rising edge of a reset, because in simulation
   a reset that is already low at time 0 reaches the flops behind the reset
   synchronizer only at the first rising edge.
-- CI runs the large build's tests at seed 11 only, and the figures of
-  `make perf` come from seed 11.
+- CI runs the large build's tests at seed 11 only. The figures of `make
+  perf` come from seed 11, and only the small build's long tests have also
+  been run at another seed (3).
