@@ -45,6 +45,7 @@ design review in `doc/design_review.rst`.
 ```
 make lint                       # Verilator -Wall and slang, both builds; Verible format check
 make test BUILD=small SEED=11   # unit and top-level tests of one build
+make test EXTRA_SEEDS="3 5"     # the same, then seeds 3 and 5 on the same compile
 make test-builds SEED=11        # both builds' tests in parallel
 make elab                       # Yosys elaboration: no latch, loop, undriven or multi-driven net
 make coverage                   # line, branch and cover-point coverage of the CI tests
@@ -57,14 +58,17 @@ make perf                       # long tests: full-size figures, capacity and al
 ```
 
 CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test-builds
-SEED=11 COVERAGE_BUILD=small` (the tests of both builds, the small build's
-compiled with coverage), `make coverage COVERAGE_FROM=build/small` (which merges
-the data of that run instead of building the tests again), `make formal` (beside
+SEED=11 COVERAGE_BUILD=small EXTRA_SEEDS=17 EXTRA_SEEDS_BUILD=small` (the tests of
+both builds at seed 11, the small build's compiled with coverage and run again at
+seed 17), `make coverage COVERAGE_FROM=build/small` (which merges the seed-11
+data of that run instead of building the tests again), `make formal` (beside
 the test builds) and `make mutants`, and prints the wall time of each step.
 Every test prints `TEST PASSED` or `TEST FAILED`, and each build's run closes
 with a count line. The run includes `hash_columns`, which checks the index columns of the
-ACL and host hashes of every build. A test listed in `dv/tests/known_issues.txt` may fail
-without failing the run. None is listed now.
+ACL and host hashes of every build. A run at a further seed is named after its test and seed
+(`route_random@17`), and its logs go in `build/<build>/logs/seed<n>/`. A test
+listed in `dv/tests/known_issues.txt` may fail without failing the run. None is
+listed now.
 
 ## Measured results
 
@@ -90,9 +94,11 @@ figure is from the current sources.
 | Route capacity, /48s first | 256K IPv4 and 64K IPv6 | 65,536 lone IPv6 /48s, then 262,144 IPv4 prefixes: no table full, every prefix matches | `cap_v6_48` (`make perf`, large build, 98 min) |
 | Rotated fill, small build | no table full | 16,384 /24s in rotation over 1,024 nodes, no table full | `rotated_fill` (`make perf`) |
 | Route flap, small build | no table full, no lost words | 20,000 add and delete pairs at 83.6 clocks per command, no table full, free words per bank unchanged | `route_flap` (`make perf`) |
+| Small build's long tests at seed 3 | as for seed 11 | all four pass. `route_flap` 83.7 clocks per command with no table full and free words unchanged, `rotated_fill` no table full, `route_churn` first table full at 5,412 of 32,768 result slots (16.5%) and no leak, `perf_acl_load` 95.7 clocks over 204 inserts | `make perf PERF_LARGE= SEED=3` |
 | Cells, small build | budget of about 190K in the architecture, per unit below | 178,771 cells and 143 SRAM macros | `make synth BUILD=small` |
 | Setup slack at 400 MHz, slow corner | no negative slack | +689 ps on clocked paths; see known issues for the reset | `make synth BUILD=small` |
 | Cells, large build | none | 407,787 cells and 1,548 SRAM macros (brl_acl_probe 173,596, brl_lpm_pipe 99,838, brl_acl_upd 83,857, brl_lpm_upd 25,878, brl_alloc 13,514, brl_cmd 7,188, brl_key 3,788, glue 128), with the current level profile and before the hash change | `make synth BUILD=large` |
+| Small build on other seeds | every test passes | all 20 tests pass at seeds 1 to 8, 11 and 17 on one compile (201 passed with `hash_columns`); one seed's tests take 82 to 303 s of simulation in all | `make test BUILD=small EXTRA_SEEDS="1 2 3 4 5 6 7 8 17"` |
 | Line and branch coverage | 90% each | 96.9% of lines (2,336 of 2,411) and 98.1% of branches (704 of 718); 55 of 55 cover points hit | `make coverage` |
 | Simulation speed, large build, 90% lookups | 20,000 clocks per second | 20,410 and 28,814 (`route_random` in two CI runs), 21,378 (`route_random` in `make perf`); long tests 22,017 (`cap_acl`), 24,061 (`perf_acl_load`) and 25,964 (`cap_host`) | every test prints it (`make test`, `make perf`) |
 | CI wall-clock time | about 30 minutes with coverage, formal and mutants (10 minutes for lint, test and elab alone) | 836 s (14 min) for all six targets on a clean clone with an empty HOME; 897 s and 862 s in the two runs before | `.ci/run` |
@@ -189,7 +195,11 @@ known after reset, and 13 commands and 26 lookups match the model.
   backtracking, so table full can come while another path exists. In
   `acl_fill`, tuple 0 of the small build held 447 rules in its 512 slots
   when it had answered table full 9 times (456 adds), and in the large build
-  1,695 of 2,048 (1,704 adds), both above the rated 50%.
+  1,695 of 2,048 (1,704 adds), both above the rated 50%. In `unit_lpm_upd`,
+  40 host routes crowded into four buckets per way (32 slots) made no cuckoo
+  move at seeds 17, 23 and 26 of seeds 1 to 30, because the search missed
+  the few adds that needed one near the end. The bench now draws such a set
+  again, up to four times, until an add makes a move.
 - In the formal build, way 1 of the one-bit ACL hash sees 11 of the 315 key
   bits and the two host ways hash alike, which `hash_columns` allows there
   only (see `doc/design.rst`).
@@ -208,5 +218,7 @@ known after reset, and 13 commands and 26 lookups match the model.
   run in simulation only. The reset checks of the checkers and of the
   testbench start at the second rising edge of a reset, because in simulation
   a reset that is already low at time 0 reaches the flops behind the reset
-  synchronizer only at the first rising edge. CI and `make perf` run seed 11
-  only.
+  synchronizer only at the first rising edge.
+- CI runs the large build's tests at seed 11 only. The figures of `make
+  perf` come from seed 11, and only the small build's long tests have also
+  been run at another seed (3).
