@@ -361,7 +361,8 @@ ACL fields follow these rules separately.
 Registers
 ---------
 
-The AXI4-Lite port has 32-bit registers at the byte addresses below. Reads of
+The AXI4-Lite port has 32-bit registers at the byte addresses below. Address
+bits [1:0] are ignored, so a transfer to 0x015 reaches ``CONTROL``. Reads of
 any address answer OKAY, and addresses not listed read zero. Writes answer
 OKAY to ``CONTROL`` and SLVERR to every other address, and then change nothing.
 Write and read transactions are handled one at a time. ``wstrb`` bytes that are
