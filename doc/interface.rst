@@ -327,8 +327,11 @@ Value   Status        Meaning
 
 Any route add and any ACL stage add can return table full, and then nothing
 has changed. At or below the rated capacity of the build (the table above, with
-the route table of a realistic mix of prefix lengths) table full is not
-returned. Route deletes and ACL stage deletes never return table full.
+the route table of a realistic mix of prefix lengths and with ACL and host keys
+that hash like random keys) table full is not returned. Keys chosen to fall
+into the same few buckets can fill those buckets and their stash at any load,
+and an add that finds no room there returns table full. Route deletes and ACL
+stage deletes never return table full.
 
 Ordering rules
 --------------
