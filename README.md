@@ -86,10 +86,10 @@ figure is from the current sources.
 | Throughput, both engines saturated | at least 31 per 32 clocks | worst 32-clock window 31; 7,964 results in 8,174 clocks (small), 8,172 (large) | `latency_throughput` (`make test`) |
 | Route command at 90% lookups | at most 400 clocks on a 100K-prefix table | mean 129.3 clocks per add (106 adds) and 132.3 per delete (94 deletes) on the loaded table of 79,872 IPv4 and 20,128 IPv6 prefixes; 1,000 commands back to back complete 123.8 clocks apart; the load took 127.4 clocks per prefix with no table full | `perf_route_mix` (`make perf`, large build, 33 min) |
 | Route command at 100% lookups | none | mean 382.3 clocks (small), 385.8 (large), 114 commands | `latency_throughput` (`make test`) |
-| ACL insert at 50% load, 90% lookups | at most 200 clocks | mean 34.7 clocks over 1,638 inserts from 45% to 50% load (large), 95.4 over 204 (small); 24.6 (small) and 29.5 (large) in the unit test | `perf_acl_load` (`make perf`), `unit_acl_upd` (`make test`) |
+| ACL insert at 50% load, 90% lookups | at most 200 clocks | mean 34.7 clocks over 1,638 inserts from 45% to 50% load (large), 35.4, 35.5 and 35.4 at seeds 1, 2 and 3; 95.4 over 204 (small); 24.6 (small) and 29.5 (large) in the unit test | `perf_acl_load` (`make perf`), `unit_acl_upd` (`make test`) |
 | ACL command after a commit | none | accepted 5 clocks after the commit completes, after batches of 16, 200 and 1,000 adds; it completes 407, 4,931 and 22,706 clocks later, behind the cleanup | `perf_acl_load` (`make perf`, large build) |
-| ACL capacity | 16K rules | 16,384 rules over 16 tuples, no table full, every rule matches | `cap_acl` (`make perf`, large build, 39 s) |
-| Host route capacity | 64K IPv6 /128 | 65,536 host routes, no table full, every one matches | `cap_host` (`make perf`, large build, 4 min) |
+| ACL capacity | 16K rules | 16,384 rules over 16 tuples, no table full, every rule matches (seeds 11, 1, 2 and 3) | `cap_acl` (`make perf`, large build, 39 s) |
+| Host route capacity | 64K IPv6 /128 | 65,536 host routes, no table full, every one matches (seeds 11, 1, 2 and 3) | `cap_host` (`make perf`, large build, 4 min) |
 | Route capacity | 256K IPv4 and 64K IPv6 | 262,144 IPv4 prefixes of the realistic mix and 65,536 IPv6 /48s, each alone in its level-11 node, added in random order: no table full, all 327,680 match | `cap_routes` (`make perf`, large build, 84 min) |
 | Route capacity, /48s first | 256K IPv4 and 64K IPv6 | 65,536 lone IPv6 /48s, then 262,144 IPv4 prefixes: no table full, every prefix matches | `cap_v6_48` (`make perf`, large build, 98 min) |
 | Rotated fill, small build | no table full | 16,384 /24s in rotation over 1,024 nodes, no table full | `rotated_fill` (`make perf`) |
@@ -98,7 +98,8 @@ figure is from the current sources.
 | Cells, small build | budget of about 190K in the architecture, per unit below | 178,771 cells and 143 SRAM macros | `make synth BUILD=small` |
 | Setup slack at 400 MHz, slow corner | no negative slack | +689 ps on clocked paths; see known issues for the reset | `make synth BUILD=small` |
 | Cells, large build | none | 407,787 cells and 1,548 SRAM macros (brl_acl_probe 173,596, brl_lpm_pipe 99,838, brl_acl_upd 83,857, brl_lpm_upd 25,878, brl_alloc 13,514, brl_cmd 7,188, brl_key 3,788, glue 128), with the current level profile and before the hash change | `make synth BUILD=large` |
-| Small build on other seeds | every test passes | all 20 tests pass at seeds 1 to 8, 11 and 17 on one compile (201 passed with `hash_columns`); one seed's tests take 82 to 303 s of simulation in all | `make test BUILD=small EXTRA_SEEDS="1 2 3 4 5 6 7 8 17"` |
+| Small build on other seeds | every test passes | all 20 tests of that time pass at seeds 1 to 8, 11 and 17 on one compile (201 passed with `hash_columns`); one seed's tests take 82 to 303 s of simulation in all | `make test BUILD=small EXTRA_SEEDS="1 2 3 4 5 6 7 8 17"` |
+| Large build on other seeds | every test passes | the 21 tests of that time pass at seeds 1 to 5 | `make test BUILD=large SEED=n` |
 | Line and branch coverage | 90% each | 96.9% of lines (2,336 of 2,411) and 98.1% of branches (704 of 718); 55 of 55 cover points hit | `make coverage` |
 | Simulation speed, large build, 90% lookups | 20,000 clocks per second | 20,410 and 28,814 (`route_random` in two CI runs), 21,378 (`route_random` in `make perf`); long tests 22,017 (`cap_acl`), 24,061 (`perf_acl_load`) and 25,964 (`cap_host`) | every test prints it (`make test`, `make perf`) |
 | CI wall-clock time | about 30 minutes with coverage, formal and mutants (10 minutes for lint, test and elab alone) | 836 s (14 min) for all six targets on a clean clone with an empty HOME; 897 s and 862 s in the two runs before | `.ci/run` |
@@ -219,6 +220,15 @@ known after reset, and 13 commands and 26 lookups match the model.
   testbench start at the second rising edge of a reset, because in simulation
   a reset that is already low at time 0 reaches the flops behind the reset
   synchronizer only at the first rising edge.
-- CI runs the large build's tests at seed 11 only. The figures of `make
-  perf` come from seed 11, and only the small build's long tests have also
-  been run at another seed (3).
+- CI runs the large build's tests at seed 11 only. The large build's tests
+  have also passed at seeds 1 to 5, and `cap_acl`, `cap_host` and
+  `perf_acl_load` at seeds 1 to 3, but the full-size route runs of `make
+  perf` come from seed 11 alone. The small build's long tests have also been
+  run at seed 3.
+- The small build answers table full from about 3,450 routes of
+  `route_random`'s mix. With `+COMMANDS=20000` at seeds 7 and 8, 862 and 894
+  adds were refused from about command 11,500 on, every one in node bank 9
+  (about 800 of its 1,024 words in use, child arrays of 7 to 9 words) or bank
+  10 (904 of 1,024), while every lookup matched the model. The small build
+  has no rated route count, its level profile was not sized from node counts
+  as the large one was, and CI's 2,000 commands stay below the limit.
