@@ -57,7 +57,8 @@ export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
-# Detailed placement looks up to 2,000 sites and 400 rows (about 110 um) for a
-# legal site. With the default of 500 sites and 100 rows, 2,156 long-wire
-# buffers of brl_lpm_pipe were left over its macro rows with no site in reach.
+# Detailed placement may move a cell up to 2,000 um across and 400 um up or down
+# to a legal site, which lifts the limit on our dies. With the default of 500
+# sites and 100 rows (27 um), 2,156 long-wire buffers of brl_lpm_pipe were left
+# over its macros with no site in reach.
 export DETAIL_PLACEMENT_ARGS = -max_displacement {2000 400}
