@@ -102,7 +102,7 @@ figure is from the current sources.
 | Large build on other seeds | every test passes | the 21 tests of that time pass at seeds 1 to 5 | `make test BUILD=large SEED=n` |
 | Line and branch coverage | 90% each | 96.9% of lines (2,336 of 2,411) and 98.1% of branches (704 of 718); 55 of 55 cover points hit | `make coverage` |
 | Simulation speed, large build, 90% lookups | 20,000 clocks per second | 20,410 and 28,814 (`route_random` in two CI runs), 21,378 (`route_random` in `make perf`); long tests 22,017 (`cap_acl`), 24,061 (`perf_acl_load`) and 25,964 (`cap_host`) | every test prints it (`make test`, `make perf`) |
-| CI wall-clock time | about 30 minutes with coverage, formal and mutants (10 minutes for lint, test and elab alone) | 836 s (14 min) for all six targets on a clean clone with an empty HOME; 897 s and 862 s in the two runs before | `.ci/run` |
+| CI wall-clock time | about 30 minutes with coverage, formal and mutants (10 minutes for lint, test and elab alone) | 678 s (11 min) for all six targets on a clean clone with an empty HOME, with a layout running beside it; 836 s in the run before | `.ci/run` |
 
 Cells per unit from `make synth BUILD=small`, against the budgets of the
 architecture: brl_acl_probe 52,820 (50K), brl_acl_upd 51,200 (40K), brl_lpm_pipe 31,471 (35K), brl_lpm_upd 22,183 (25K), brl_alloc 10,042 (12K), brl_cmd 7,121 (12K), brl_key 3,829 (8K), top-level glue with brl_slot_arb 105 (8K).
@@ -133,8 +133,18 @@ and macros.
 | brl_slot_arb | 239 | 0 | 20 | +178.8 | +21.8 | +314.2 | +22.9 | 0 | pass |
 | brl_key | 4,986 | 1 | 3,442 | +125.6 | +15.5 | +260.5 | +2.7 | 0 | pass |
 | brl_cmd | 8,596 | 0 | 1,221 | +742.7 | +14.4 | +1,110.2 | +19.3 | 0 | pass |
-| brl_alloc | | 9 | | | | | | | routing not finished |
-| brl_lpm_upd, brl_lpm_pipe, brl_acl_probe, brl_acl_upd | | | | | | | | | not laid out |
+| brl_alloc | 12,424 | 9 | 13,817 | +355.9 | +38.2 | +939.1 | +18.1 | 0 | pass |
+| brl_lpm_upd | 26,982 | 0 | 3,197 | +78.1 | +16.9 | +827.4 | +18.7 | 0 | pass |
+| brl_lpm_pipe | | 84 | | | | | | | not finished (see known issues) |
+| brl_acl_probe, brl_acl_upd | | | | | | | | | not laid out |
+
+brl_alloc and brl_lpm_upd were laid out from the sources before the counter
+clear fix (one flop in brl_cmd) and before renames and named widths that
+change no logic. brl_cmd, brl_key and brl_slot_arb come from earlier sources
+with the same logic in those units. Cells include the buffers of layout:
+brl_alloc's hold repair added 909 of them, most at the inputs of its macros,
+whose clock arrives late at BC. Each layout took 70 to 150 minutes here with
+another beside it.
 
 The gate-level check (`make gates`) passes on the netlist of `make synth
 BUILD=small`: started from unknown values in Icarus, every control output is
@@ -157,20 +167,15 @@ known after reset, and 13 commands and 26 lookups match the model.
   layout, and the whole small build is not laid out.
 - The whole small build is not placed and routed. At 178,771 cells it
   would need about 53 GB where the machine has 23 GB, so `make pnr
-  BUILD=small` lays out each unit alone (table above). brl_slot_arb, brl_key
-  and brl_cmd pass. brl_lpm_upd, brl_lpm_pipe, brl_acl_probe and brl_acl_upd
-  have not been laid out, because one layout runs at a time on this machine
-  and brl_cmd alone took 69 minutes.
-- brl_alloc got through clock-tree synthesis and global routing, but its
-  detailed routing had not finished, so it has no sign-off figures. Its hold
-  repair after clock-tree synthesis needed 889 buffers, and every failing
-  endpoint before the repair was an input pin of one of its nine macros (the
-  page map `u_map_ram` most of all). Each macro clock comes off its own
-  branch of the tree over a long wire and arrives at BC well after the clock
-  of the flops that feed it, and the macros want 50 ps of hold on top. CTS runs
-  with `-delay_buffer_derate 0`, `-distance_between_buffers 40` or
-  single-macro clusters did not shorten that branch, and the flow settings
-  are unchanged.
+  BUILD=small` lays out each unit alone (table above). brl_slot_arb, brl_key,
+  brl_cmd, brl_alloc and brl_lpm_upd pass. brl_acl_probe and brl_acl_upd have
+  not been laid out, because two layouts at most run at once here and each
+  takes hours.
+- brl_lpm_pipe has no layout figures. Its first run failed in detailed
+  placement: the long-wire buffers that repair put in (15,581 buffers on 7,187
+  long wires across its 84 macros) left 2,156 cells with no legal site within
+  the default reach of 27 um. The limit is lifted in `syn/config.mk` for every
+  unit, and the second run had not finished when these figures were taken.
 - The port delays of a unit's layout are referenced to the clock pin of its
   first flop by name. In brl_key the flop clocks differ by up to about 100 ps,
   so a port budget can be off by that much, depending on which flop is first.
