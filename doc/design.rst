@@ -669,6 +669,9 @@ array of at most 4,096 bits stays in flops and is not counted.
 
 The floorplan is set by utilization, with 40% of the core for cells and
 macros, a placement density of 0.60 and a halo of 2 um around every macro.
+Detailed placement may move a cell anywhere on the die. The repair after
+global placement puts buffers along long wires, and in ``brl_lpm_pipe`` many
+of them land over macros, more than the default reach of 27 um from a row.
 ``brl_acl_upd`` and ``brl_acl_probe`` each have 30,000 to 35,000 ports,
 because the bank accesses, the read data and the stash cross between them as
 flat buses. A core sized by their cells has room for fewer than 3,000 pins on
