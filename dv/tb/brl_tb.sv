@@ -94,6 +94,25 @@ module brl_tb;
                 "req_ready changed %.2f ns after the clock edge", $realtime - last_edge_time));
   end
 
+  // Driver and scoreboard counts, compared half a clock after both have moved
+  bit count_mismatch_seen;
+  initial count_mismatch_seen = 1'b0;
+  /* verilator lint_off BLKSEQ */
+  always @(negedge clk) begin
+    if (!count_mismatch_seen && (u_cmd.packets_accepted != u_sb.accepted_seq ||
+                                 u_lookup.accepted != u_sb.lookups_accepted)) begin
+      count_mismatch_seen = 1'b1;
+      u_sb.fail($sformatf(
+                "drivers counted %0d commands and %0d lookups, scoreboard %0d and %0d",
+                u_cmd.packets_accepted,
+                u_lookup.accepted,
+                u_sb.accepted_seq,
+                u_sb.lookups_accepted
+                ));
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
   // Asynchronous reset, asserted away from the clock edge
   task automatic reset_pulse(input int clocks = 5);
     #(CLOCK_PERIOD / 4);

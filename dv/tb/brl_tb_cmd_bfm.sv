@@ -52,6 +52,8 @@ module brl_tb_cmd_bfm
   beat_t beats_pending[$];
   int packets_posted;
   int packets_sent;
+  int packets_accepted;
+  int seq_of_ticket[int];
   int idle_clocks;
   bit gap_drawn;
   bit taken;
@@ -59,6 +61,7 @@ module brl_tb_cmd_bfm
   initial begin
     packets_posted = 0;
     packets_sent = 0;
+    packets_accepted = 0;
     idle_clocks = 0;
     gap_drawn = 1'b0;
     taken = 1'b0;
@@ -70,7 +73,15 @@ module brl_tb_cmd_bfm
       beat_t beat;
       beat = beats_pending.pop_front();
       if (!rst_n) while (!beat.last && beats_pending.size() != 0) beat = beats_pending.pop_front();
-      if (beat.last) packets_sent++;
+      if (beat.last) begin
+        packets_sent++;
+        if (rst_n) begin
+          packets_accepted++;
+          seq_of_ticket[packets_sent] = packets_accepted;
+        end else begin
+          seq_of_ticket[packets_sent] = 0;
+        end
+      end
       gap_drawn = 1'b0;
       taken = 1'b1;
     end
@@ -98,8 +109,10 @@ module brl_tb_cmd_bfm
     end
   end
 
-  // Returns once the final beat has been accepted or dropped by a reset
-  task automatic send(input bit [127:0] beats[$]);
+  // Returns once the final beat has been accepted, with its sequence number, or dropped by a
+  // reset, with 0. We number packets here because the scoreboard counts them at the same edge
+  // and may run after the caller resumes. The testbench checks that both counts agree.
+  task automatic send(input bit [127:0] beats[$], output int seq);
     int ticket;
     foreach (beats[i]) begin
       beat_t beat;
@@ -111,46 +124,49 @@ module brl_tb_cmd_bfm
     packets_posted++;
     ticket = packets_posted;
     wait (packets_sent >= ticket);
+    seq = seq_of_ticket[ticket];
+    seq_of_ticket.delete(ticket);
   endtask
 
   // User-level commands
   task automatic route_add(input bit [11:0] vrf, input bit [127:0] pfx, input int len,
-                           input bit [19:0] nh, input bit fam = V4, input int tag = -1);
+                           input bit [19:0] nh, output int seq, input bit fam = V4,
+                           input int tag = -1);
     bit [127:0] beats[$];
     build_route(beats, OP_ROUTE_ADD, (tag < 0) ? take_tag() : 16'(tag), vrf, fam, 8'(len), pfx, nh);
-    send(beats);
+    send(beats, seq);
   endtask
 
   task automatic route_del(input bit [11:0] vrf, input bit [127:0] pfx, input int len,
-                           input bit fam = V4, input int tag = -1);
+                           output int seq, input bit fam = V4, input int tag = -1);
     bit [127:0] beats[$];
     build_route(beats, OP_ROUTE_DEL, (tag < 0) ? take_tag() : 16'(tag), vrf, fam, 8'(len), pfx, '0);
-    send(beats);
+    send(beats, seq);
   endtask
 
   task automatic acl_stage(input int tuple, input acl_key_t key, input acl_mask_t mask,
                            input bit [15:0] prio, input bit [15:0] rule, input bit [3:0] action,
-                           input int tag = -1);
+                           output int seq, input int tag = -1);
     bit [127:0] beats[$];
     build_acl(beats, OP_ACL_ADD, (tag < 0) ? take_tag() : 16'(tag), 4'(tuple), key, mask, prio,
               rule, action);
-    send(beats);
+    send(beats, seq);
   endtask
 
   task automatic acl_stage_del(input int tuple, input acl_key_t key, input acl_mask_t mask,
-                               input int tag = -1);
+                               output int seq, input int tag = -1);
     bit [127:0] beats[$];
     build_acl(beats, OP_ACL_DEL, (tag < 0) ? take_tag() : 16'(tag), 4'(tuple), key, mask, '0, '0,
               '0);
-    send(beats);
+    send(beats, seq);
   endtask
 
-  task automatic acl_commit(input int tag = -1);
+  task automatic acl_commit(output int seq, input int tag = -1);
     bit [127:0] beat0;
     beat0 = '0;
     beat0[7:0] = OP_ACL_COMMIT;
     beat0[23:8] = (tag < 0) ? take_tag() : 16'(tag);
-    send({beat0});
+    send({beat0}, seq);
   endtask
 
 endmodule

@@ -57,11 +57,13 @@ module brl_tb_lookup_bfm
   request_t pending[$];
   int posted;
   int served;
+  int accepted;
   bit taken;
 
   initial begin
     posted = 0;
     served = 0;
+    accepted = 0;
     taken = 1'b0;
   end
 
@@ -87,6 +89,7 @@ module brl_tb_lookup_bfm
     if (req_valid && (req_ready || !rst_n)) begin
       void'(pending.pop_front());
       served++;
+      if (rst_n) accepted++;
       taken = 1'b1;
     end
   end

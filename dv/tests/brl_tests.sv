@@ -43,6 +43,7 @@ module brl_tests;
   bit [127:0] raw_beats[$];
   int commands_queued;
   int commands_served;
+  int commands_last_seq;
 
   // Long test state
   typedef struct {
@@ -134,30 +135,36 @@ module brl_tests;
     forever begin
       command_request_t request;
       bit [127:0] beats[$];
+      int seq;
       wait (command_requests.size() != 0);
       request = command_requests[0];
       case (request.opcode)
         OP_ROUTE_ADD: begin
           brl_tb.u_cmd.route_add(.vrf(request.vrf), .pfx(request.pfx), .len(request.len),
-                                 .nh(request.nh), .fam(request.fam));
+                                 .nh(request.nh), .fam(request.fam), .seq(seq));
           add_route_probe(request.vrf, request.fam, request.pfx, request.len);
         end
         OP_ROUTE_DEL:
         brl_tb.u_cmd.route_del(.vrf(request.vrf), .pfx(request.pfx), .len(request.len),
-                               .fam(request.fam));
+                               .fam(request.fam), .seq(seq));
         OP_ACL_ADD: begin
           brl_tb.u_cmd.acl_stage(.tuple(request.tuple), .key(request.key), .mask(request.mask),
-                                 .prio(request.prio), .rule(request.rule), .action(request.action));
+                                 .prio(request.prio), .rule(request.rule), .action(request.action),
+                                 .seq(seq));
           acl_probes.push_back(request.key);
         end
         OP_ACL_DEL:
-        brl_tb.u_cmd.acl_stage_del(.tuple(request.tuple), .key(request.key), .mask(request.mask));
-        OP_ACL_COMMIT: brl_tb.u_cmd.acl_commit();
+        brl_tb.u_cmd.acl_stage_del(.tuple(request.tuple), .key(request.key), .mask(request.mask),
+                                   .seq(seq));
+        OP_ACL_COMMIT: brl_tb.u_cmd.acl_commit(.seq(seq));
         default: begin
           repeat (request.beats) beats.push_back(raw_beats.pop_front());
-          brl_tb.u_cmd.send(beats);
+          brl_tb.u_cmd.send(beats, seq);
         end
       endcase
+
+      // A packet cut by a reset has no number and leaves the last one standing
+      if (seq != 0) commands_last_seq = seq;
       void'(command_requests.pop_front());
       commands_served++;
     end
@@ -315,21 +322,26 @@ module brl_tests;
     wait_init();
   endtask
 
+  // Counts the scoreboard updates at an edge are compared only with counts that the driver
+  // updated at the same edge or before, so that either order of the two blocks gives the
+  // same answer, at worst one clock later.
   static task automatic wait_commands();
-    while (brl_tb.u_sb.completed_seq != brl_tb.u_sb.accepted_seq || command_requests.size() != 0)
+    while (brl_tb.u_sb.completed_seq < commands_last_seq || command_requests.size() != 0)
       @(posedge brl_tb.clk);
   endtask
 
   static task automatic drain();
     wait_commands();
-    while (brl_tb.u_lookup.pending.size() != 0 || brl_tb.u_sb.waiting.size() != 0 ||
-           brl_tb.u_sb.checks.size() != 0)
+    while (brl_tb.u_lookup.pending.size() != 0 ||
+           brl_tb.u_sb.lookups_accepted < brl_tb.u_lookup.accepted ||
+           brl_tb.u_sb.waiting.size() != 0 || brl_tb.u_sb.checks.size() != 0)
       @(posedge brl_tb.clk);
     repeat (4) @(posedge brl_tb.clk);
   endtask
 
+  // Sequence number of the last command the server sent, as the driver numbered it
   static function automatic int last_seq();
-    return brl_tb.u_sb.accepted_seq;
+    return commands_last_seq;
   endfunction
 
   static task automatic expect_status(input int seq, input bit [3:0] status, input string what);
@@ -512,6 +524,7 @@ module brl_tests;
     stream_stop = 1'b0;
     commands_queued = 0;
     commands_served = 0;
+    commands_last_seq = 0;
     directed_tag = '0;
     seed = 1;
     cpu_start = test_program::cpu_seconds();
