@@ -3,6 +3,8 @@ BUILD ?= small
 SEED ?= 11
 # Seeds run after SEED on the same compile, as in make test EXTRA_SEEDS="3 5"
 EXTRA_SEEDS ?=
+# A test build is reused while its sources and flags are unchanged, and REBUILD=1 compiles it anyway
+REBUILD ?=
 JOBS ?= $(shell nproc)
 OUT := build/$(BUILD)
 RTL_F := rtl/brl_$(BUILD).f
@@ -42,7 +44,7 @@ lint:
 	done
 
 test:
-	@BUILD=$(BUILD) SEED=$(SEED) EXTRA_SEEDS="$(EXTRA_SEEDS)" JOBS=$(JOBS) \
+	@BUILD=$(BUILD) SEED=$(SEED) EXTRA_SEEDS="$(EXTRA_SEEDS)" JOBS=$(JOBS) REBUILD=$(REBUILD) \
 	  SIM_FLAGS="$(SIM_FLAGS)$(if $(COVERAGE), $(COVERAGE_FLAGS))" \
 	  UNIT_TESTS="$(UNIT_TESTS)" TOP_TESTS="$(TOP_TESTS)" dv/scripts/run_tests.sh
 

@@ -915,6 +915,35 @@ hit ``cov_insert_stash`` 16 times and ``cov_stash_match`` 1,624 times, and
 ``race_acl_tie`` hit ``cov_tuple_tie`` 3,184 times. No race test hits
 ``cov_insert_displace_8``.
 
+Testbench sampling and builds
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The drivers take a beat at the rising edge and drive the next one at the
+falling edge, and the scoreboard samples the ports at the same rising edge.
+The simulator can run these blocks in any order within the edge, so a test
+never compares a count that the scoreboard keeps with one that a driver keeps
+at the edge where both move. The command driver numbers each packet itself
+when it takes the last beat, and its send task returns that number, or 0 for a
+packet that a reset cut. The numbering is the scoreboard's own (the first
+command is 1, and a reset does not restart it). The testbench compares the two
+counts at every falling edge, where both have settled, and fails the test at
+the first difference. The lookup driver counts accepted requests in the same
+way. A test waits for its commands by comparing the scoreboard's completed
+sequence number with the number that the driver returned, which can make the
+wait one clock late but never early.
+
+``make test`` keeps a build while its inputs are unchanged, so a new seed
+costs no compile. Beside each build the script writes a stamp, which is a hash
+of the Verilator command line with its defines, the C++ optimization levels,
+the Verilator and compiler versions, and the content of every file that the
+compile read. That file list is the one Verilator writes into
+``V<top>__verFiles.dat``, and it contains the ``.f`` lists and every included
+file. The next call computes the stamp again and runs the old binary only when
+both agree. A failed build is never kept. When a source file changes while
+Verilator runs, no stamp is written, because the binary may hold either version
+of the file, and the next call builds again. ``REBUILD=1`` forces a fresh
+build.
+
 Formal proofs
 -------------
 

@@ -52,18 +52,64 @@ record() {
   fi
 }
 
+# The stamp of a build covers the Verilator command line, the C++ options, the tool versions and
+# the content of every file that Verilator read, as its own input list names them. A changed
+# .f file, source, include, define or flag gives another stamp.
+inputs() {
+  sed -n 's/^S .*"\([^"]*\)"$/\1/p' "$1/V${2}__verFiles.dat" | sort -u
+}
+
+stamp() {
+  local dir=$1 top=$2
+  shift 2
+  {
+    printf '%s\n' "$SIM_FLAGS $DEFINES --main --exe --timing --top-module $top $*"
+    echo "${OPT_FAST:--O2} ${OPT_SLOW:--O1} ${OPT_GLOBAL:--O2}"
+    verilator --version
+    "${CXX:-c++}" --version | head -1
+    inputs "$dir" "$top" | xargs -r -d '\n' sha256sum
+  } | sha256sum | cut -d' ' -f1
+}
+
+# A build is kept while its stamp still matches. A source that is written during the Verilator
+# run leaves no stamp, because the binary may hold either version of it.
+written_during_build() {
+  local file
+  while read -r file; do
+    [ -f "$file" ] && [ ! "$file" -nt "$1.started" ] || return 0
+  done < <(inputs "$1" "$2")
+  return 1
+}
+
+reusable() {
+  local dir=$1 top=$2 current
+  shift 2
+  [ -f "$dir.ok" ] && [ -s "$dir.stamp" ] && [ -x "$dir/V$top" ] &&
+    [ -f "$dir/V${top}__verFiles.dat" ] || return 1
+  current=$(stamp "$dir" "$top" "$@") || return 1
+  [ "$current" = "$(cat "$dir.stamp")" ]
+}
+
 # One Verilator build; its status lands in <dir>.ok or <dir>.failed. Every
 # file is compiled with optimization.
 build() {
   local dir=$1 top=$2 jobs=$3
   shift 3
-  local start=$SECONDS
-  rm -rf "$dir" "$dir.ok" "$dir.failed" "$dir.seconds"
+  local start=$SECONDS built_stamp
+  if [ "${REBUILD:-0}" != 1 ] && reusable "$dir" "$top" "$@"; then
+    touch "$dir.reused"
+    return
+  fi
+  rm -rf "$dir" "$dir.ok" "$dir.failed" "$dir.seconds" "$dir.stamp" "$dir.reused" "$dir.started"
   mkdir -p "$dir"
+  touch "$dir.started"
   if verilator $SIM_FLAGS $DEFINES --main --exe --timing --top-module "$top" --Mdir "$dir" \
       -o "V$top" "$@" >"$dir.build.log" 2>&1 && share_runtime "$dir" "V$top" &&
     make -C "$dir" -f "V$top.mk" -j "$jobs" OPT_FAST="${OPT_FAST:--O2}" \
       OPT_SLOW="${OPT_SLOW:--O1}" OPT_GLOBAL="${OPT_GLOBAL:--O2}" "V$top" >>"$dir.build.log" 2>&1; then
+    built_stamp=$(stamp "$dir" "$top" "$@")
+    written_during_build "$dir" "$top" || echo "$built_stamp" >"$dir.stamp"
+    rm -f "$dir.started"
     touch "$dir.ok"
     echo $((SECONDS - start)) >"$dir.seconds"
     return
@@ -96,11 +142,16 @@ share_runtime() {
 # Builds, all at once. The unit testbenches are small, so each compiles on one job
 # beside the top-level testbench, after the runtime objects.
 rm -rf "$runtime" "$runtime.ok" "$runtime.commands"
+runtime_needed=0
+for unit in ${UNIT_TESTS:-}; do
+  [ "${REBUILD:-0}" != 1 ] && reusable "$OUT/unit/$unit" "tb_$unit" -f "dv/unit/$unit/$unit.f" ||
+    runtime_needed=1
+done
 if [ -n "${TOP_TESTS:-}" ]; then
   build "$OUT/tb" brl_tb "${JOBS:-4}" -f "$RTL_F" dv/sva/*.sv -f dv/tb/brl_tb.f &
 fi
 read -r first _ <<<"${UNIT_TESTS:-}"
-if [ -n "$first" ]; then
+if [ -n "$first" ] && [ "$runtime_needed" = 1 ]; then
   mkdir -p "$runtime"
   if verilator $SIM_FLAGS $DEFINES --main --exe --timing --top-module "tb_$first" \
       --Mdir "$runtime" -o "Vtb_$first" -f "dv/unit/$first/$first.f" >"$runtime.log" 2>&1 &&
@@ -156,9 +207,16 @@ wait
 python3 dv/scripts/hash_columns.py >"$OUT/logs/hash_columns.log" 2>&1
 
 # Build times, then results with the wall time of each run
-[ -f "$OUT/tb.seconds" ] && echo "build: top-level testbench $(cat "$OUT/tb.seconds") s"
+build_time() {
+  if [ -f "$1.reused" ]; then
+    echo "build: $2 reused, its sources and flags are unchanged"
+  elif [ -f "$1.seconds" ]; then
+    echo "build: $2 $(cat "$1.seconds") s"
+  fi
+}
+[ -n "${TOP_TESTS:-}" ] && build_time "$OUT/tb" "top-level testbench"
 for unit in ${UNIT_TESTS:-}; do
-  [ -f "$OUT/unit/$unit.seconds" ] && echo "build: unit_$unit $(cat "$OUT/unit/$unit.seconds") s"
+  build_time "$OUT/unit/$unit" "unit_$unit"
 done
 for seed in $SEEDS; do
   logs=$(seed_logs "$seed")

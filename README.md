@@ -46,6 +46,7 @@ design review in `doc/design_review.rst`.
 make lint                       # Verilator -Wall and slang, both builds; Verible format check
 make test BUILD=small SEED=11   # unit and top-level tests of one build
 make test EXTRA_SEEDS="3 5"     # the same, then seeds 3 and 5 on the same compile
+make test SEED=5 REBUILD=1      # compile again even though no source or flag changed
 make test-builds SEED=11        # both builds' tests in parallel
 make elab                       # Yosys elaboration: no latch, loop, undriven or multi-driven net
 make coverage                   # line, branch and cover-point coverage of the CI tests
