@@ -860,6 +860,19 @@ the stash and end in table full. The interface specification promises no table
 full at or below the rated capacity, which keys aimed this way can always
 break, so these tests allow it.
 
+Two buckets per way cannot give a long chain, because the search never returns
+to a bucket that is already on its path in that way, nor to the other home
+bucket, so a path over them ends after two moves. To reach the bound of 8,
+``race_acl_chain`` and ``race_reset_mid`` aim rules at a line of buckets that
+alternate between the ways. Every bucket of the line but the last holds two
+rules whose other bucket is the next one along, so a search from the first
+bucket can only walk the whole line, and the last bucket has room. The test
+fills the last bucket with four blockers before it adds the line from the far
+end back, so that each rule lands in the nearer of its buckets (an add takes
+the bucket with more free slots), and then deletes the blockers. A second line
+starts at the other home bucket, because the search starts in either one at
+random. Each line takes two chains before its end is full.
+
 =========================  ==================================================================
 Test                       Race
 =========================  ==================================================================
@@ -905,6 +918,23 @@ Test                       Race
                            in a bucket that VRF 0 lookups read, it is placed there too.
 ``race_mixed``             Route and ACL commands on the same lookup keys in random order, so
                            that both engines compete for idle slots.
+``race_reset_mid``         Reset asserted half way through an 8-move displacement chain, while
+                           ``STATUS`` shows an ACL cleanup running, and at 50, 70 and 90% of a
+                           deep IPv6 route add. After each reset the command, lookup and both
+                           register ports are driven in the first clock, and the table is
+                           built again and checked.
+``race_default_action``    24 ``CONTROL`` writes of a new default action while lookups that
+                           miss every rule stream. A result that left before the write's first
+                           channel was taken must carry the old action, a lookup requested
+                           after its response the new one, and a lookup in flight across it
+                           either.
+``race_acl_sweep``         A batch of more than 2,048 stage writes over every tuple of the
+                           small build (8), so that cleanup sweeps them, with live, deleted
+                           and replaced rules looked up during the sweep.
+``race_acl_chain``         Lines of 1 to 8 links in tuples 0 to 7 and adds aimed at each
+                           line's home pair, so that the first two adds from either home
+                           bucket move every rule of the line, later ones reach the stash, and
+                           then table full follows.
 =========================  ==================================================================
 
 The route tests end by comparing the route counters and ``FREE_WORDS`` with the

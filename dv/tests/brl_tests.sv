@@ -488,6 +488,7 @@ module brl_tests;
   `include "brl_tests_port2.svh"
   `include "brl_tests_profile.svh"
   `include "brl_tests_race.svh"
+  `include "brl_tests_race2.svh"
 
   endclass
 
@@ -591,6 +592,10 @@ module brl_tests;
   `BRL_TEST(race_acl_swap)
   `BRL_TEST(race_route_oom)
   `BRL_TEST(race_mixed)
+  `BRL_TEST(race_reset_mid)
+  `BRL_TEST(race_default_action)
+  `BRL_TEST(race_acl_sweep)
+  `BRL_TEST(race_acl_chain)
 
 `undef BRL_TEST
 
