@@ -923,7 +923,7 @@ Test                       Race
                            deep IPv6 route add. After each reset the command, lookup and both
                            register ports are driven in the first clock, and the table is
                            built again and checked.
-``race_default_action``    24 ``CONTROL`` writes of a new default action while lookups that
+``race_default_action``    40 ``CONTROL`` writes of a new default action while lookups that
                            miss every rule stream. A result that left before the write's first
                            channel was taken must carry the old action, a lookup requested
                            after its response the new one, and a lookup in flight across it

@@ -62,6 +62,7 @@ module brl_tb_scoreboard
     int        last_seq;
     longint    cycle;
     bit [3:0]  default_action;
+    int        default_first;
   } request_t;
 
   typedef struct packed {
@@ -75,6 +76,7 @@ module brl_tb_scoreboard
     request_t request;
     result_t  result;
     bit [3:0] default_at_result;
+    int       default_last;
   } check_t;
 
   // Shared state for the tests
@@ -88,6 +90,11 @@ module brl_tb_scoreboard
   int full_packing_checked;
   int peak_result_used;
   bit [3:0] default_action;
+  // A test pushes each CONTROL write's action here as the write starts, and holds
+  // default_write_open until its response. A lookup may show any action that was held
+  // from its request to its result, which can span several writes under backpressure.
+  bit [3:0] default_history[$];
+  bit default_write_open;
   bit [3:0] status_of_seq[int];
   result_t result_of_tag[bit [15:0]];
   int lookups_accepted;
@@ -160,6 +167,8 @@ module brl_tb_scoreboard
     completed_seq = accepted_seq;
     model_reset(accepted_seq);
     default_action = '0;
+    default_history = {4'h0};
+    default_write_open = 1'b0;
     stall_res = 1'b0;
     stall_cpl = 1'b0;
     stall_req = 1'b0;
@@ -233,6 +242,12 @@ module brl_tb_scoreboard
     );
   endfunction
 
+  function automatic bit default_held(check_t entry, bit [3:0] action);
+    for (int i = entry.request.default_first; i <= entry.default_last; i++)
+      if (i >= 0 && i < default_history.size() && default_history[i] == action) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function automatic int oldest_first_seq();
     if (checks.size() != 0) return checks[0].request.first_seq;
     if (waiting.size() != 0) return waiting[0].first_seq;
@@ -275,7 +290,8 @@ module brl_tb_scoreboard
         acl = acl_answer(set, request.key, request.default_action);
         if (acl == result.acl) break;
         if (!acl.acl_hit && !result.acl.acl_hit && result.acl.rule == 0 &&
-            result.acl.action == entry.default_at_result)
+            (result.acl.action == entry.default_at_result ||
+             default_held(entry, result.acl.action)))
           break;
       end
       if (seq <= request.last_seq) begin
@@ -306,6 +322,7 @@ module brl_tb_scoreboard
       route_ok = (result.route == '0);
       acl_ok = !result.acl.acl_hit && result.acl.rule == 0 &&
           (result.acl.action == request.default_action ||
+           default_held(entry, result.acl.action) ||
            result.acl.action == entry.default_at_result);
       if (!route_ok || !acl_ok || !result.error)
         fail($sformatf("out-of-range VRF: %s gave %s", request_text(request), answer_text(result)));
@@ -330,7 +347,8 @@ module brl_tb_scoreboard
       acl = acl_answer(set, request.key, request.default_action);
       if (acl == result.acl) acl_ok = 1'b1;
       if (!acl.acl_hit && !result.acl.acl_hit && result.acl.rule == 0 &&
-          result.acl.action == entry.default_at_result)
+          (result.acl.action == entry.default_at_result ||
+           default_held(entry, result.acl.action)))
         acl_ok = 1'b1;
     end
 
@@ -558,6 +576,8 @@ module brl_tb_scoreboard
         request.last_seq = accepted_seq;
         request.cycle = cycle;
         request.default_action = default_action;
+        request.default_first = default_history.size() - ((default_write_open &&
+                                                           default_history.size() > 1) ? 2 : 1);
         waiting.push_back(request);
         lookups_accepted++;
       end
@@ -617,6 +637,7 @@ module brl_tb_scoreboard
             entry.request = request;
             entry.result = result;
             entry.default_at_result = default_action;
+            entry.default_last = default_history.size() - 1;
             if (check_period <= 1 || results_seen % check_period == 0) checks.push_back(entry);
             else results_unchecked++;
           end

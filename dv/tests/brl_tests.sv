@@ -290,7 +290,16 @@ module brl_tests;
     bit [1:0] resp;
     bit [1:0] expected;
     expected = (addr == REG_CONTROL) ? 2'b00 : 2'b10;
+
+    // The scoreboard takes the new action from the start of the write and the old one until
+    // its response, because a lookup in flight across the write may see either
+    if (addr == REG_CONTROL && strb[0]) begin
+      brl_tb.u_sb.default_history.push_back(data[3:0]);
+      brl_tb.u_sb.default_write_open = 1'b1;
+      brl_tb.u_sb.default_action = data[3:0];
+    end
     brl_tb.u_axil.write(addr, data, resp, strb);
+    brl_tb.u_sb.default_write_open = 1'b0;
     if (resp != expected)
       fail($sformatf("write of 0x%03h answered %0d, expected %0d", addr, resp, expected));
     if (addr == REG_CONTROL && strb[0]) brl_tb.u_sb.default_action = data[3:0];

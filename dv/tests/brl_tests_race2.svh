@@ -105,6 +105,9 @@ static task automatic chain_build(input int tuple, input int length, input acl_k
   for (int seq = seq_first; seq < last_seq(); seq++)
   check_equal($sformatf("line building command %0d status", seq - seq_first),
               brl_tb.u_sb.status_of_seq[seq], ST_OK);
+
+  // Cleanup ends first, so that the next add is timed alone
+  check_acl_counts();
 endtask
 
 // One add aimed at the home pair, with a commit behind it
@@ -310,7 +313,7 @@ static task automatic test_race_default_action();
 
   race_setup();
   table_setup();
-  writes = 24;
+  writes = 40;
   void'($value$plusargs("ROUNDS=%d", writes));
 
   // Live rules in four tuples, and keys that the model says miss all of them
@@ -335,7 +338,8 @@ static task automatic test_race_default_action();
     bit [3:0] value;
     brl_tb.u_lookup.res_ready_percent = (w % 3 == 1) ? 40 : 100;
     idle($urandom_range(30));
-    do value = 4'($urandom()); while (value == write_value[$]);
+    // Values run through 1 to 15, so that a result's action names the write it came from
+    value = 4'(w % 15 + 1);
     write_value.push_back(value);
     reg_write(REG_CONTROL, {28'b0, value});
   end
@@ -398,6 +402,22 @@ static task automatic test_race_default_action();
   race_summary("race_default_action");
 endtask
 
+// Clocks from the completion of the newest command until STATUS shows no cleanup
+static task automatic cleanup_clocks(output longint clocks);
+  bit [31:0] data;
+  longint began;
+  int polls;
+  wait_commands();
+  began = brl_tb.u_sb.cycle;
+  polls = 0;
+  do begin
+    reg_read(REG_STATUS, data);
+    polls++;
+  end while (data[4] && polls < 200000);
+  if (data[4]) fail("cleanup still running after the poll limit");
+  clocks = brl_tb.u_sb.cycle - began;
+endtask
+
 // A batch of more stage writes than the cleanup list holds, so that cleanup sweeps every
 // touched tuple while the live, deleted and replaced rules of those tuples are looked up
 static task automatic test_race_acl_sweep();
@@ -407,9 +427,7 @@ static task automatic test_race_acl_sweep();
   int tuples;
   int writes;
   int target;
-  int polls;
-  longint sweep_start;
-  bit [31:0] data;
+  longint clocks;
 
   race_setup();
   table_setup();
@@ -471,25 +489,22 @@ static task automatic test_race_acl_sweep();
   brl_tb.u_lookup.load_percent = 100;
   idle(50);
   acl_commit();
-  wait_commands();
-  sweep_start = brl_tb.u_sb.cycle;
-  polls = 0;
-  do begin
-    reg_read(REG_STATUS, data);
-    polls++;
-  end while (data[4] && polls < 200000);
-  if (data[4]) fail("cleanup still running after the poll limit");
+  cleanup_clocks(clocks);
   $display("race_acl_sweep: %0d stage writes in the batch over %0d tuples, cleanup took about %0d clocks",
-           writes, tuples, brl_tb.u_sb.cycle - sweep_start);
+           writes, tuples, clocks);
 
   // A small batch behind it, cleaned from the list again
+  writes = 0;
   for (int i = 0; i < keys.size(); i += 5) begin
     if (!live[i]) continue;
     acl_stage_del(.tuple(key_tuple[i]), .key(keys[i]), .mask(tuple_mask_for(key_tuple[i])));
     live[i] = 1'b0;
+    writes++;
   end
   acl_commit();
-  wait_commands();
+  cleanup_clocks(clocks);
+  $display("race_acl_sweep: %0d stage writes in the next batch, cleanup took about %0d clocks",
+           writes, clocks);
   idle(200);
   race_end();
   check_acl_counts();
