@@ -942,8 +942,35 @@ model's live arrays, and the ACL tests by comparing ``ACL_V0`` and ``ACL_V1``.
 In a coverage run of seed 11 on the small build (``make test COVERAGE=1``),
 ``race_host_moves`` hit ``cov_host_cuckoo_move`` 26 times, ``race_acl_stash``
 hit ``cov_insert_stash`` 16 times and ``cov_stash_match`` 1,624 times, and
-``race_acl_tie`` hit ``cov_tuple_tie`` 3,184 times. No race test hits
-``cov_insert_displace_8``.
+``race_acl_tie`` hit ``cov_tuple_tie`` 3,184 times. No race test in that run
+hit ``cov_insert_displace_8``. That run came before ``race_acl_chain``, which
+has not been run with coverage.
+
+The chain length of an add is not visible at the ports, so ``race_acl_chain``
+reads it from command clocks, from the last beat of the stage add to its
+completion, with a lookup offered in every clock. In ``make test BUILD=small
+SEED=11`` the first aimed add into each line took 187, 283, 379, 475, 571,
+667, 763 and 859 clocks for lines of 1 to 8 links, so every link adds 96
+clocks and the 8-link line gave a chain of 8 moves. The longest aimed add of
+each line took 346 to 1,242 clocks, 128 more per link. A plain add into a
+bucket with room took 47 clocks. Every line held 6 to 8 aimed adds before table full,
+which fits two chains per home bucket and the 4-entry stash.
+
+In the same run ``race_acl_sweep`` staged 2,149 writes over 8 tuples, and
+``STATUS`` bit 4 stayed set for about 72,800 clocks after the commit. The
+batch behind it, 47 stage deletes cleaned from the list, took about 3,000
+clocks, or about 64 clocks per write. A list cleanup of 2,149 writes would
+take roughly twice as long as the measured one, which fits a sweep of the
+2,048 buckets of the 8 tuples. ``race_default_action`` saw 606 of 707 results
+in flight across a ``CONTROL`` write. A result can show an older action than
+the result before it when the two were in flight across the same write,
+because the specification allows either value. The test counts such results
+and does not fail on them.
+
+The scoreboard keeps the action of every ``CONTROL`` write from the clock the
+test starts it, and accepts on an ACL miss any action held between the
+lookup's request and its result. Under result backpressure a lookup can be in
+flight across several writes.
 
 Formal proofs
 -------------
