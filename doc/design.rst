@@ -953,19 +953,24 @@ SEED=11`` the first aimed add into each line took 187, 283, 379, 475, 571,
 667, 763 and 859 clocks for lines of 1 to 8 links, so every link adds 96
 clocks and the 8-link line gave a chain of 8 moves. The longest aimed add of
 each line took 346 to 1,242 clocks, 128 more per link. A plain add into a
-bucket with room took 47 clocks. Every line held 6 to 8 aimed adds before table full,
-which fits two chains per home bucket and the 4-entry stash.
+bucket with room took 47 clocks. The large build gave the same figures. Every
+line held 8 of its 10 aimed adds, which is two chains from each home bucket
+and the 4-entry stash, and answered table full to the rest.
 
 In the same run ``race_acl_sweep`` staged 2,149 writes over 8 tuples, and
-``STATUS`` bit 4 stayed set for about 72,800 clocks after the commit. The
-batch behind it, 47 stage deletes cleaned from the list, took about 3,000
-clocks, or about 64 clocks per write. A list cleanup of 2,149 writes would
-take roughly twice as long as the measured one, which fits a sweep of the
-2,048 buckets of the 8 tuples. ``race_default_action`` saw 606 of 707 results
-in flight across a ``CONTROL`` write. A result can show an older action than
-the result before it when the two were in flight across the same write,
-because the specification allows either value. The test counts such results
-and does not fail on them.
+``STATUS`` bit 4 stayed set for about 72,800 clocks after the commit. The same
+batch in ``make test BUILD=large SEED=11``, where each tuple has four times the
+buckets, kept it set for about 269,600 clocks. The cleanup time follows the
+bucket count of the touched tuples and not the number of writes, which is what
+a sweep gives. The batch of 47 stage deletes behind it, cleaned from the list,
+took about 3,000 clocks in both builds.
+
+``race_default_action`` saw 606 of 707 results (small build) and 574 of 675
+(large build) in flight across a ``CONTROL`` write. The specification allows
+either action for those, so it gives no order between two results in flight
+across the same write. The test counts results that show an older action than
+the result before them, without failing on them, and the large-build run found
+none.
 
 The scoreboard keeps the action of every ``CONTROL`` write from the clock the
 test starts it, and accepts on an ACL miss any action held between the
