@@ -965,12 +965,11 @@ bucket count of the touched tuples and not the number of writes, which is what
 a sweep gives. The batch of 47 stage deletes behind it, cleaned from the list,
 took about 3,000 clocks in both builds.
 
-``race_default_action`` saw 606 of 707 results (small build) and 574 of 675
+``race_default_action`` saw 572 of 673 results (small build) and 574 of 675
 (large build) in flight across a ``CONTROL`` write. The specification allows
 either action for those, so it gives no order between two results in flight
 across the same write. The test counts results that show an older action than
-the result before them, without failing on them, and the large-build run found
-none.
+the result before them, without failing on them, and neither run found one.
 
 The scoreboard keeps the action of every ``CONTROL`` write from the clock the
 test starts it, and accepts on an ACL miss any action held between the
