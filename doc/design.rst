@@ -942,9 +942,12 @@ model's live arrays, and the ACL tests by comparing ``ACL_V0`` and ``ACL_V1``.
 In a coverage run of seed 11 on the small build (``make test COVERAGE=1``),
 ``race_host_moves`` hit ``cov_host_cuckoo_move`` 26 times, ``race_acl_stash``
 hit ``cov_insert_stash`` 16 times and ``cov_stash_match`` 1,624 times, and
-``race_acl_tie`` hit ``cov_tuple_tie`` 3,184 times. No race test in that run
-hit ``cov_insert_displace_8``. That run came before ``race_acl_chain``, which
-has not been run with coverage.
+``race_acl_tie`` hit ``cov_tuple_tie`` 3,184 times. In a later coverage run of
+the same seed, ``race_acl_chain`` hit ``cov_insert_displace_8`` 4 times and
+``cov_insert_stash`` 32 times, ``race_reset_mid`` hit ``cov_insert_displace_8``
+3 times, and ``race_acl_sweep`` hit ``cov_cleanup_sweep`` once. None of the
+new tests hits ``cov_commit_during_displacement``, because ``race_acl_chain``
+sends each commit only after the add has completed.
 
 The chain length of an add is not visible at the ports, so ``race_acl_chain``
 reads it from command clocks, from the last beat of the stage add to its
