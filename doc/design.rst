@@ -863,6 +863,19 @@ the stash and end in table full. The interface specification promises no table
 full at or below the rated capacity, which keys aimed this way can always
 break, so these tests allow it.
 
+Two buckets per way cannot give a long chain, because the search never returns
+to a bucket that is already on its path in that way, nor to the other home
+bucket, so a path over them ends after two moves. To reach the bound of 8,
+``race_acl_chain`` and ``race_reset_mid`` aim rules at a line of buckets that
+alternate between the ways. Every bucket of the line but the last holds two
+rules whose other bucket is the next one along, so a search from the first
+bucket can only walk the whole line, and the last bucket has room. The test
+fills the last bucket with four blockers before it adds the line from the far
+end back, so that each rule lands in the nearer of its buckets (an add takes
+the bucket with more free slots), and then deletes the blockers. A second line
+starts at the other home bucket, because the search starts in either one at
+random. Each line takes two chains before its end is full.
+
 =========================  ==================================================================
 Test                       Race
 =========================  ==================================================================
@@ -908,6 +921,23 @@ Test                       Race
                            in a bucket that VRF 0 lookups read, it is placed there too.
 ``race_mixed``             Route and ACL commands on the same lookup keys in random order, so
                            that both engines compete for idle slots.
+``race_reset_mid``         Reset asserted half way through an 8-move displacement chain, while
+                           ``STATUS`` shows an ACL cleanup running, and at 50, 70 and 90% of a
+                           deep IPv6 route add. After each reset the command, lookup and both
+                           register ports are driven in the first clock, and the table is
+                           built again and checked.
+``race_default_action``    40 ``CONTROL`` writes of a new default action while lookups that
+                           miss every rule stream. A result that left before the write's first
+                           channel was taken must carry the old action, a lookup requested
+                           after its response the new one, and a lookup in flight across it
+                           either.
+``race_acl_sweep``         A batch of more than 2,048 stage writes over every tuple of the
+                           small build (8), so that cleanup sweeps them, with live, deleted
+                           and replaced rules looked up during the sweep.
+``race_acl_chain``         Lines of 1 to 8 links in tuples 0 to 7 and adds aimed at each
+                           line's home pair, so that the first two adds from either home
+                           bucket move every rule of the line, later ones reach the stash, and
+                           then table full follows.
 =========================  ==================================================================
 
 The route tests end by comparing the route counters and ``FREE_WORDS`` with the
@@ -915,8 +945,42 @@ model's live arrays, and the ACL tests by comparing ``ACL_V0`` and ``ACL_V1``.
 In a coverage run of seed 11 on the small build (``make test COVERAGE=1``),
 ``race_host_moves`` hit ``cov_host_cuckoo_move`` 26 times, ``race_acl_stash``
 hit ``cov_insert_stash`` 16 times and ``cov_stash_match`` 1,624 times, and
-``race_acl_tie`` hit ``cov_tuple_tie`` 3,184 times. No race test hits
-``cov_insert_displace_8``.
+``race_acl_tie`` hit ``cov_tuple_tie`` 3,184 times. In a later coverage run of
+the same seed, ``race_acl_chain`` hit ``cov_insert_displace_8`` 4 times and
+``cov_insert_stash`` 32 times, ``race_reset_mid`` hit ``cov_insert_displace_8``
+3 times, and ``race_acl_sweep`` hit ``cov_cleanup_sweep`` once. None of the
+new tests hits ``cov_commit_during_displacement``, because ``race_acl_chain``
+sends each commit only after the add has completed.
+
+The chain length of an add is not visible at the ports, so ``race_acl_chain``
+reads it from command clocks, from the last beat of the stage add to its
+completion, with a lookup offered in every clock. In ``make test BUILD=small
+SEED=11`` the first aimed add into each line took 187, 283, 379, 475, 571,
+667, 763 and 859 clocks for lines of 1 to 8 links, so every link adds 96
+clocks and the 8-link line gave a chain of 8 moves. The longest aimed add of
+each line took 346 to 1,242 clocks, 128 more per link. A plain add into a
+bucket with room took 47 clocks. The large build gave the same figures. Every
+line held 8 of its 10 aimed adds, which is two chains from each home bucket
+and the 4-entry stash, and answered table full to the rest.
+
+In the same run ``race_acl_sweep`` staged 2,149 writes over 8 tuples, and
+``STATUS`` bit 4 stayed set for about 72,800 clocks after the commit. The same
+batch in ``make test BUILD=large SEED=11``, where each tuple has four times the
+buckets, kept it set for about 269,600 clocks. The cleanup time follows the
+bucket count of the touched tuples and not the number of writes, which is what
+a sweep gives. The batch of 47 stage deletes behind it, cleaned from the list,
+took about 3,000 clocks in both builds.
+
+``race_default_action`` saw 572 of 673 results (small build) and 574 of 675
+(large build) in flight across a ``CONTROL`` write. The specification allows
+either action for those, so it gives no order between two results in flight
+across the same write. The test counts results that show an older action than
+the result before them, without failing on them, and neither run found one.
+
+The scoreboard keeps the action of every ``CONTROL`` write from the clock the
+test starts it, and accepts on an ACL miss any action held between the
+lookup's request and its result. Under result backpressure a lookup can be in
+flight across several writes.
 
 Testbench sampling and builds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -297,7 +297,16 @@ module brl_tests;
     bit [1:0] resp;
     bit [1:0] expected;
     expected = (addr == REG_CONTROL) ? 2'b00 : 2'b10;
+
+    // The scoreboard takes the new action from the start of the write and the old one until
+    // its response, because a lookup in flight across the write may see either
+    if (addr == REG_CONTROL && strb[0]) begin
+      brl_tb.u_sb.default_history.push_back(data[3:0]);
+      brl_tb.u_sb.default_write_open = 1'b1;
+      brl_tb.u_sb.default_action = data[3:0];
+    end
     brl_tb.u_axil.write(addr, data, resp, strb);
+    brl_tb.u_sb.default_write_open = 1'b0;
     if (resp != expected)
       fail($sformatf("write of 0x%03h answered %0d, expected %0d", addr, resp, expected));
     if (addr == REG_CONTROL && strb[0]) brl_tb.u_sb.default_action = data[3:0];
@@ -500,6 +509,7 @@ module brl_tests;
   `include "brl_tests_port2.svh"
   `include "brl_tests_profile.svh"
   `include "brl_tests_race.svh"
+  `include "brl_tests_race2.svh"
 
   endclass
 
@@ -604,6 +614,10 @@ module brl_tests;
   `BRL_TEST(race_acl_swap)
   `BRL_TEST(race_route_oom)
   `BRL_TEST(race_mixed)
+  `BRL_TEST(race_reset_mid)
+  `BRL_TEST(race_default_action)
+  `BRL_TEST(race_acl_sweep)
+  `BRL_TEST(race_acl_chain)
 
 `undef BRL_TEST
 
