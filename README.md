@@ -210,6 +210,11 @@ known after reset, and 13 commands and 26 lookups match the model.
 - In the formal build, way 1 of the one-bit ACL hash sees 11 of the 315 key
   bits and the two host ways hash alike, which `hash_columns` allows there
   only (see `doc/design.rst`).
+- The race tests cut a route add by reset at 50, 70 and 90% of its
+  measured 262 clocks, and the ports do not show whether a cut fell in the
+  walk or in the writes. `race_default_action` does not fail a result that
+  shows an older default action after a newer one, because the specification
+  allows either value to every lookup in flight across the write.
 - The long tests of `make perf` compare one result in 64 with the model while
   updates stream, and every result in their probe passes; tag, order and
   latency are checked for every result. Each test prints how many results it
