@@ -101,9 +101,9 @@ figure is from the current sources.
 | Cells, large build | none | 407,787 cells and 1,548 SRAM macros (brl_acl_probe 173,596, brl_lpm_pipe 99,838, brl_acl_upd 83,857, brl_lpm_upd 25,878, brl_alloc 13,514, brl_cmd 7,188, brl_key 3,788, glue 128), with the current level profile and before the hash change | `make synth BUILD=large` |
 | Small build on other seeds | every test passes | all 20 tests of that time pass at seeds 1 to 8, 11 and 17 on one compile (201 passed with `hash_columns`); one seed's tests take 82 to 303 s of simulation in all | `make test BUILD=small EXTRA_SEEDS="1 2 3 4 5 6 7 8 17"` |
 | Large build on other seeds | every test passes | the 21 tests of that time pass at seeds 1 to 5 | `make test BUILD=large SEED=n` |
-| Line and branch coverage | 90% each | 96.9% of lines (2,336 of 2,411) and 98.1% of branches (704 of 718); 55 of 55 cover points hit | `make coverage` |
+| Line and branch coverage | 90% each | 97.2% of lines (2,349 of 2,416) and 98.1% of branches (706 of 720); 55 of 55 cover points hit | `make coverage` |
 | Simulation speed, large build, 90% lookups | 20,000 clocks per second | 20,410 and 28,814 (`route_random` in two CI runs), 21,378 (`route_random` in `make perf`); long tests 22,017 (`cap_acl`), 24,061 (`perf_acl_load`) and 25,964 (`cap_host`) | every test prints it (`make test`, `make perf`) |
-| CI wall-clock time | about 30 minutes with coverage, formal and mutants (10 minutes for lint, test and elab alone) | 678 s (11 min) for all six targets on a clean clone with an empty HOME, with a layout running beside it; 836 s in the run before | `.ci/run` |
+| CI wall-clock time | about 30 minutes with coverage, formal and mutants (10 minutes for lint, test and elab alone) | 571 s (10 min) for all six targets on a clean clone with an empty HOME, with a layout running beside it; 678 s and 836 s in the runs before | `.ci/run` |
 
 Cells per unit from `make synth BUILD=small`, against the budgets of the
 architecture: brl_acl_probe 52,820 (50K), brl_acl_upd 51,200 (40K), brl_lpm_pipe 31,471 (35K), brl_lpm_upd 22,183 (25K), brl_alloc 10,042 (12K), brl_cmd 7,121 (12K), brl_key 3,829 (8K), top-level glue with brl_slot_arb 105 (8K).
@@ -117,12 +117,12 @@ visible to a lookup in flight is bounded at 22 clocks from two starting
 points, and the proof that a displaced ACL rule matches in every clock at 35
 clocks after seven warm-up adds, each with a cover task showing that the
 depth reaches a release or a move. `doc/design.rst` gives the harnesses. In
-the last CI run the two ACL move tasks took 387 s and 242 s.
+the last CI run the two ACL move tasks took 261 s and 181 s.
 
 `make mutants` runs the 30 deliberate test bugs of `dv/mutants/table.csv`,
 each on a copy of `rtl/` against its own unit test: 27 killed, one proved
 equivalent with eqy (row 5) and two waived with their reasons (rows 17 and
-23), in 181 s. See `doc/mutants.rst`.
+23), in 124 s. See `doc/mutants.rst`.
 
 `make pnr BUILD=small` lays out each unit alone (ASAP7, 400 MHz, both
 corners) and prints this table from `syn/signoff.sh`. Slack is in ps, taken
