@@ -77,8 +77,9 @@ The test figures with a target are also checks in the tests that measured
 them. Cells and slack come from the synthesis reports, before placement. The
 three long route runs (`perf_route_mix`, `cap_routes`, `cap_v6_48`) ran on the
 sources of the current level profile, before the hash and simulation-speed
-changes, which touch neither the route engine nor the trie. Every other
-figure is from the current sources.
+changes, which touch neither the route engine nor the trie. The synthesis and
+layout figures come from the sources before the counter clear fix, which adds
+one flop to brl_cmd. Every other figure is from the current sources.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
