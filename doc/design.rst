@@ -1,11 +1,12 @@
 Barite-LPM microarchitecture
 ============================
 
-This note describes how the units of Barite-LPM fit together inside ``brl_top``:
-the lookup pipeline stage by stage, how update engines share the one-port banks
-with lookups, how the route engine walks the trie, and the handshakes between
-the units. What is visible at the block's ports is specified in the interface
-specification (``interface.rst``). Types and widths are in ``brl_pkg``.
+A lookup enters ``brl_key``, runs down the route path of ``brl_lpm_pipe`` and
+the ACL path of ``brl_acl_probe`` side by side, and returns through the result
+FIFO of ``brl_key``. The update engines ``brl_lpm_upd`` and ``brl_acl_upd`` work
+on the same one-port banks in the slots that lookups leave idle, and
+``brl_slot_arb`` hands those slots out. What the ports show is specified in the
+Barite-LPM interface specification, and types and widths are in ``brl_pkg``.
 
 Lookup pipeline
 ---------------
@@ -355,7 +356,11 @@ Level  ``perf_route_mix``  ``cap_routes``  ``cap_v6_48``  Largest, % of depth
 
 The ``perf_route_mix`` column counts the 100K-prefix load plus every add of the
 command phases. The 64K lone /48s of the capacity tests give L11 one full
-array of 16 words under each of 4,096 level-10 nodes.
+array of 16 words under each of 4,096 level-10 nodes. The count makes the same
+generator calls as the tests, but a long test can draw other random numbers in
+between, so its table may be another draw from the same generators. The long
+tests therefore print the model's live words per level beside the free counts,
+which gives the exact need of that run.
 
 A busy level gets about twice its largest need, in whole tiles of 2,048 words
 (the macro depth). L11 stops at 131,072 words, because a deeper bank would
@@ -366,22 +371,35 @@ left over go to L4, because real IPv4 tables spread over many more /16s than
 the 32 /12 blocks per VRF of the test generator. The node pointer is as wide as
 the deepest bank needs (17 bits in the large build, 12 in the small).
 
+The factor of two is a judgement. ``cap_routes`` ends with level 11 made up of
+full 16-word arrays, and other tables and seeds have not been run at full size.
+
 ``level_profile`` fails when a level's largest need is above 75% of its depth
 less the 120-word delete reserve. We keep that quarter for page fragmentation,
 because ``route_churn`` on the small build strands about 16% of L5 in runs
 shorter than the arrays that want them. The test also checks that
 ``FREE_WORDS`` of every node bank reads the depth after reset.
 
-In the small build, ``rotated_fill`` needs 1,024 words at L5, a quarter of the
-bank. The fill of ``route_churn`` to 90% of the result bank would need 36,866
-node words (18,220 at L5 alone), more than the 32,768 that the small build has
-in all. That test takes table full where the model allows it, so its count is
-printed and not checked, and the small profile stays as it was.
+The small build has no rated route count, and its level profile was not sized
+from node counts as the large one was. ``rotated_fill`` needs 1,024 words at
+L5, a quarter of the bank. The fill of ``route_churn`` to 90% of the result
+bank would need 36,866 node words (18,220 at L5 alone), more than the 32,768
+that the small build has in all. That test takes table full where the model
+allows it, so its count is printed and not checked.
 
-The count makes the same generator calls as the tests, but a long test can
-draw other random numbers in between, so its table may be another draw from
-the same generators. The long tests therefore print the model's live words per
-level beside the free counts, which gives the exact need of that run.
+The /21 to /24 mix of ``route_churn`` fills node bank L5 first, so the test
+never holds the table near 90% of the result bank. At seed 11 the first table
+full came at 5,451 of 32,768 result slots (16.6%), when an add needed a run of
+3 granules in L5 and the longest free run there was 2. The words held in every
+bank match the live arrays after the fill, after the churn and after every
+route is deleted, so nothing leaks.
+
+The small build answers table full from about 3,450 routes of
+``route_random``'s mix. Run with ``+COMMANDS=20000`` at seeds 7 and 8, that
+test had 862 and 894 adds refused from about command 11,500 on, every one in
+node bank 9 (about 800 of its 1,024 words in use, child arrays of 7 to 9
+words) or bank 10 (904 of 1,024), and every lookup matched the model. CI runs
+2,000 commands, which stay below that limit.
 
 ACL engine and probe
 --------------------
@@ -419,9 +437,9 @@ way. Two key bits share a column in one way only when the fold puts them on
 the same position, 32 or 29 bits apart, and because the widths differ no two
 bits share both. So two keys that differ in one or two bits never share both
 buckets. For example, destination ports 4 and 8 in otherwise equal keys get
-different buckets in both ways. The CRC-16 hash used before gave way 1 the
-same column for destination port bits 1 to 7, because the low bits of a
-CRC-16 come from its last few steps.
+different buckets in both ways. We do not use a CRC-16 cut to the address
+width, because its low bits come from its last few steps, and it gave way 1
+the same column for destination port bits 1 to 7.
 
 The polynomials are listed in ``hash_poly`` without their top term:
 
@@ -436,11 +454,11 @@ formal   1 bit        x + 1, x          2 bits            x^2 + x + 1 in both
 Among the primitive polynomials of each width we took, for the two ACL widths,
 a pair with few ones in its columns. Over both ways of the small build the
 matrix holds 158 ones where the CRC-16 matrix held 164 (counted from the
-columns that ``hash_columns`` prints), and the XOR depth is the same. The
-mapped probe still grew, from 51,340 to 53,447 cells in ``make synth
-BUILD=small UNIT=brl_acl_probe``. We think this is because the old way-1
-rows were close to the parity of the whole key, which the mapper can share
-between rows. The growth is listed in the README's known issues.
+columns that ``hash_columns`` prints), and the XOR depth is the same. Even so
+the mapped probe grew from 51,340 to 53,447 cells in ``make synth BUILD=small
+UNIT=brl_acl_probe`` when it took these hashes, and its worst register path
+kept its slack. We think the CRC-16 rows of way 1 were close to the parity of
+the whole key, which the mapper can share between rows.
 
 The formal build is the odd one. A one-bit address that sees every key bit is
 the key's parity, and with parity in both ways every key would get the same
@@ -521,6 +539,12 @@ nothing else. A search that gives up changes nothing in the banks. The rule
 then replaces the first free stash entry that comes to the head, or the
 answer is table full when the scan found no free entry.
 
+The search follows one random path and does not backtrack, and the host-route
+search works the same way, so an add can answer table full while another path
+exists. The loss shows only above the rated 50% load. In ``acl_fill``, tuple 0
+of the small build held 447 rules in its 512 slots when it had answered table
+full 9 times (456 adds), and in the large build 1,695 of 2,048 (1,704 adds).
+
 The path is executed from the free end back. Step j re-reads node j and node
 j-1, which are in different ways, so both reads run in parallel. Node j is
 then written with the entry of node j-1 in the slot that was free or evicted,
@@ -545,14 +569,16 @@ clean and writes nothing. A batch with more than 2,048 stage writes stops
 filling the list, and cleanup then sweeps both ways of every bucket of the
 tuples the batch touched. The next ACL command waits until cleanup ends.
 
-In the small build, ``make synth BUILD=small UNIT=brl_acl_probe`` gives
-51,340 cells and ``make synth BUILD=small UNIT=brl_acl_upd`` gives 50,871 cells
-with a worst setup slack of +592 ps before placement. The budgets are 50,000
-and 40,000 cells. In the probe the 64 key compares are most of the 19,101 XOR
-and XNOR cells. The engine holds 13,716 flops, of which the stash is 11,296.
-Its 6,025 AO22 and 1,498 OR5 cells are mostly the tuple mux on the read data,
-and synthesis adds about 4,600 fanout buffers, mostly on the one-hot tuple
-selects of that mux.
+Both ACL units are over their budgets in the small build, the probe against
+50,000 cells and the engine against 40,000 (``make synth BUILD=small
+UNIT=...``, current counts in the README). We broke the cells down on an
+earlier synthesis, in which the probe had 51,340 cells and the engine 50,871
+with a worst setup slack of +592 ps before placement. In the probe the 64 key
+compares are most of the 19,101 XOR and XNOR cells. The engine holds 13,716
+flops, of which the stash is 11,296. Its 6,025 AO22 and 1,498 OR5 cells are
+mostly the tuple mux on the read data, and synthesis adds about 4,600 fanout
+buffers, mostly on the one-hot tuple selects of that mux. No clock-gate
+wrapper is used.
 
 Moves and the clearing rule
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -635,8 +661,8 @@ loads its tile select on writes as well as reads, because otherwise a write
 into another tile would leave the last read's word on ``rdata`` and hide a
 client that uses it too late.
 
-Physical plan
--------------
+Physical design
+---------------
 
 We lay out the small build one unit at a time. ``make pnr BUILD=small`` runs
 the stock OpenROAD flow on ASAP7 for every unit in the table below, two at a
@@ -646,13 +672,17 @@ unchanged, with the unit as the top module. A unit contains its own RAMs and
 nothing of its neighbours, which it sees only as ports. The large build goes
 through ``make synth BUILD=large`` only.
 
-The whole small build is not placed and routed. ``make synth BUILD=small``
-gives 178,771 cells and 143 SRAM macros on the current RTL, against a budget of
-about 190,000 cells. A flow run here needs about 18 GB for 60,000 cells, so the
-whole build would need about 53 GB (57 GB at the budget), where the machine has
-23 GB. The whole small build is still synthesized and timed by
-``make synth BUILD=small``, and its netlist runs the gate-level test
-(``make gates``).
+The whole small build is not placed and routed. A flow run here needs about
+18 GB for 60,000 cells, so the whole build, at the cell count that ``make synth
+BUILD=small`` reports (budget about 190,000), would need about 53 GB (57 GB at
+the budget), where the machine has 23 GB. The whole small build is still
+synthesized and timed by ``make synth BUILD=small``, and its netlist runs the
+gate-level test (``make gates``).
+
+Each unit layout took 70 to 150 minutes here with another beside it. The
+first runs of ``brl_acl_upd`` and ``brl_acl_probe`` were stopped in global
+routing and in placement, because a layout of either takes longer than the
+time it had beside the others.
 
 ==================  ======  ==============================================  ===================================
 Run                 Macros  Macro shapes                                    Contents
@@ -729,18 +759,32 @@ covers the update engines' access words and read data as well as the lookups.
 worst slack into and out of its macros. Only the large build has such banks:
 L4 to L7, L10, L11, the four result lanes and the two host ways. All of them
 keep the margin with the pipeline as it stands, so no register has been added
-around a bank for it.
+around a bank for it. The reset removal slack of ``make synth`` is taken with
+an ideal clock and will change with the skew of a real clock tree, which only
+the units laid out alone have had.
 
 The floorplan is set by utilization, with 40% of the core for cells and
 macros, a placement density of 0.60 and a halo of 2 um around every macro.
 Detailed placement may move a cell anywhere on the die. The repair after
 global placement puts buffers along long wires, and in ``brl_lpm_pipe`` many
 of them land over macros, more than the default reach of 27 um from a row.
-In ``brl_lpm_pipe`` (84 macros on a die of 0.97 mm) those buffers made
-detailed placement fail at the default reach and run for over an hour with
-the reach lifted, and the wires across the die left the level-15 search short
-of the result lanes by about 500 ps after repair. That unit needs a register
-in front of the result bank and macros placed with rows between them.
+
+In ``brl_lpm_pipe`` (84 macros on a die of 0.97 mm) the first run failed in
+detailed placement, because 2,156 of those buffers had no legal site within
+the default reach. The second run, with the reach lifted in ``syn/config.mk``,
+spent over an hour in the site search of detailed placement and was stopped.
+After global placement and repair, with estimated wires and an ideal clock,
+the worst WC setup path runs from a host-way macro across the die to the host
+read data port of the route engine, and the worst register to register path
+(-502 ps) from the level-15 search to the address of the result lanes. The fix
+is to register the best slot before the result bank and the host read data
+before it leaves the unit, with a floorplan whose macros leave rows between
+them. Neither has been made or laid out yet.
+
+Layout buffers count in the cells of a unit. In ``brl_alloc`` the hold repair
+added 909 of them, most at the inputs of its macros, whose clock arrives late
+at BC.
+
 ``brl_acl_upd`` and ``brl_acl_probe`` each have 30,000 to 35,000 ports,
 because the bank accesses, the read data and the stash cross between them as
 flat buses. A core sized by their cells has room for fewer than 3,000 pins on
@@ -758,6 +802,9 @@ macros left out) instead of the clock port. That reference follows the
 insertion delay of the tree at each corner, which a fixed delay from the clock
 port cannot do, because the tree is about twice as slow at WC as at BC.
 Before clock-tree synthesis the clock is ideal and the reference adds nothing.
+Note that the flops of one unit do not all see the same clock, so a port
+budget can be off by the skew between the reference flop and the flop behind
+the port. The README lists the size of this in ``brl_key`` as a known issue.
 
 ======================  ========  ==============================================
 Constraint              Value     Reason
@@ -907,6 +954,46 @@ cheap at 16K rules, the model masks the lookup once per tuple and keeps a 64-bit
 fold of each rule's masked key, so a rule costs one word compare unless its fold
 agrees, and only then is the whole key compared.
 
+The model accepts a table full from a route add while the free words of a bank
+could all lie in runs shorter than the array. That bound is weak for arrays of
+two or more granules, and the model checks only the first 200 such answers.
+
+The checkers' ownership and bank-copy properties use associative arrays, so
+they run in simulation only. The reset checks of the checkers and of the
+testbench start at the second rising edge of a reset, because in simulation a
+reset that is already low at time 0 reaches the flops behind the reset
+synchronizer only at the first rising edge.
+
+``unit_lpm_upd`` crowds 40 host routes into four buckets per way (32 slots) to
+force cuckoo moves. At seeds 17, 23 and 26 of seeds 1 to 30 such a set made no
+move, because the search missed the few adds that needed one near the end. The
+bench therefore draws the set again, up to four times, until an add makes a
+move.
+
+SRAM macro grid
+~~~~~~~~~~~~~~~
+
+Synthesis maps every RAM of more than 4,096 bits to a grid of SRAM macros,
+while the other simulations use a plain array. ``make test-macros`` compiles
+the small build's testbench with ``BRL_SYNTH_MACROS`` and the macro models of
+``dv/macros`` in ``build/small-macros``, so that the tile multiplexers and
+macro shapes that synthesis builds carry real traffic. It runs every route,
+ACL, race, reset and hazard test, with ``latency_throughput``,
+``cpl_backlog``, ``reg_reads_busy`` and ``cmd_long_packets``.
+
+We picked the tests that make the most macro accesses per second of
+simulation. These make over 300,000 per CPU second at seed 11, where the other
+12 CI tests of that time (mostly register and port tests) make under 150,000.
+The accesses were counted in one run of the 41 CI tests of that time on the
+grid, with a counter bound to ``brl_ram_1rw`` for that run only, and all 41
+passed there. The hazard tests came later and were not counted. They run on
+the grid because they give the update engines a read and a write of one bank
+in consecutive clocks.
+
+The compile is most of the cost. In ``make test-builds JOBS=4`` the grid
+compile took 504 s beside 510 s (small) and 539 s (large), each at two jobs on
+a machine busy with other work, and its tests took 104 s (52 CPU seconds).
+
 Updates meeting lookups
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1011,15 +1098,23 @@ Test                       Race
 
 The route tests end by comparing the route counters and ``FREE_WORDS`` with the
 model's live arrays, and the ACL tests by comparing ``ACL_V0`` and ``ACL_V1``.
-In a coverage run of seed 11 on the small build (``make test COVERAGE=1``),
-``race_host_moves`` hit ``cov_host_cuckoo_move`` 26 times, ``race_acl_stash``
-hit ``cov_insert_stash`` 16 times and ``cov_stash_match`` 1,624 times, and
-``race_acl_tie`` hit ``cov_tuple_tie`` 3,184 times. In a later coverage run of
-the same seed, ``race_acl_chain`` hit ``cov_insert_displace_8`` 4 times and
-``cov_insert_stash`` 32 times, ``race_reset_mid`` hit ``cov_insert_displace_8``
-3 times, and ``race_acl_sweep`` hit ``cov_cleanup_sweep`` once. None of the
-new tests hits ``cov_commit_during_displacement``, because ``race_acl_chain``
-sends each commit only after the add has completed.
+Coverage runs of seed 11 on the small build (``make test COVERAGE=1``) give
+these hits:
+
+* ``race_host_moves`` hit ``cov_host_cuckoo_move`` 26 times.
+* ``race_acl_stash`` hit ``cov_insert_stash`` 16 times and ``cov_stash_match``
+  1,624 times.
+* ``race_acl_tie`` hit ``cov_tuple_tie`` 3,184 times.
+* ``race_acl_chain`` hit ``cov_insert_displace_8`` 4 times and
+  ``cov_insert_stash`` 32 times.
+* ``race_reset_mid`` hit ``cov_insert_displace_8`` 3 times.
+* ``race_acl_sweep`` hit ``cov_cleanup_sweep`` once.
+
+No race test hits ``cov_commit_during_displacement``, because
+``race_acl_chain`` sends each commit only after the add has completed.
+
+The ports do not show whether a reset of ``race_reset_mid`` cut its route add
+in the walk or in the writes.
 
 The chain length of an add is not visible at the ports, so ``race_acl_chain``
 reads it from command clocks, from the last beat of the stage add to its
@@ -1132,18 +1227,21 @@ Test                   Build  Seed  Commands  Idle pairs  Adds that moved
 ``hazard_acl_moves``   large  17    4,701     6,880       163 of 200, 160 of 199
 =====================  =====  ====  ========  ==========  =====================
 
-Each test took at most 12 s of wall time. These runs were made before the
-behavioural RAM model returned the old word on a write. We also ran every
-top-level test of ``make test`` at seed 11, on both builds, on a copy of the
-design whose RAM model shows the inverted old word on every write, and all of
-them passed, so in these tests no engine took a word from the read data in the
-clock after it wrote the same bank. With the wrapper that returns the old word
-on every enabled access, all three pass at seed 11 on both builds and on the
-macro grid (``make test-builds``). Late reads planted later on copies of the
-design are described in Mutants, under Late read data probe. The two that take
-the word a write returns in a result copy are caught by ``hazard_route_copy``
-and by no other top-level test, but that test catches them as well on a RAM
-model that keeps read data across writes.
+Each test took at most 12 s of wall time. The figures in the table come from
+the behavioural RAM model before it returned the old word on a write. Every
+top-level test of ``make test`` also passed at seed 11 on both builds with a
+RAM model that shows the inverted old word on every write, so in these tests
+no engine took a word from the read data in the clock after it wrote the same
+bank. With the wrapper that returns the old word on every enabled access, all
+three pass at seed 11 on both builds and on the macro grid (``make
+test-builds``).
+
+Late reads planted on copies of the engines are described in the mutant
+notes, under "Late read data probe". The two that take the word a write
+returns in a result copy are caught by ``hazard_route_copy`` and by no other
+top-level test, but that test catches them as well on a RAM model that keeps
+read data across writes. So no test is yet shown to depend on the word a
+write returns.
 
 Testbench sampling and builds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1182,7 +1280,8 @@ a job of its own, two at a time (``FORMAL_JOBS``), each within
 ``FORMAL_TIMEOUT`` (1,800 s). It prints one line per task and fails when any task
 fails, stays undecided, times out or cannot start. On a shared machine running
 other builds, ``make formal`` took 11 to 18 minutes in two full runs, and its
-longest task (the bounded check of ``brl_acl_move``) 362 to 512 s.
+longest task (the bounded check of ``brl_acl_move``) 362 to 512 s. In the last
+CI run, beside two layouts, the two ACL move tasks took 658 s and 450 s.
 
 A harness drives the unit's inputs freely, under only the assumptions given
 below, and states its property as immediate assertions, because Yosys takes no
@@ -1302,7 +1401,7 @@ A lookup of the watched key must hit that rule on the probe's result port, in
 cycle ``STG_MERGE`` (7 in the formal build), in two cases:
 
 - it sampled the active version, and the rule is live there by the completions
-  and commits seen so far;
+  and commits seen so far
 - it sampled the inactive version, and an add of the rule has completed since
   the last commit with no delete of it taken since.
 
