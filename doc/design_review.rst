@@ -1,16 +1,18 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the
-requirements and the architecture, a second time later from the plan and the
-requirements alone, and a third time after the allocator, the ACL compare
-timing, the cleanup list and the cell budgets changed. They worked concrete cases through the plan and
-reported the faults they could show. Rows 16 and 17 were found later, by the
-first full-size run of ``perf_route_mix`` and while building the ACL move
-proof. The table keeps each fault, how the design
-answers it, and the test or run that covers it. Test names are top-level tests
-(``make test``, selected by ``+TEST=``), unit testbenches (``unit_<name>``) or
-make targets.
+The architecture was reviewed before design work by engineers who had only
+the requirements and the architecture. They worked concrete cases through it
+and reported the faults they could show, each with its failing case. Later
+changes to the allocator, the ACL compare timing, the cleanup list and the cell
+budgets were reviewed the same way. Rows 16 and 17 came from the first
+full-size run of ``perf_route_mix`` and from the ACL move proof, and they are
+kept here because their fixes changed the architecture.
+
+Each row gives the fault, how the design answers it and the test or run that
+covers it. Test names are top-level tests (``make test``, selected by
+``+TEST=``), unit testbenches (``unit_<name>``) or make targets. Where a run
+does not yet pass, the README lists it as a known issue.
 
 .. list-table::
    :header-rows: 1
@@ -38,7 +40,7 @@ make targets.
      - Result pointers address slots, arrays start in any lane, and the four
        lanes are separate RAMs with their own write enables.
      - ``unit_pipe`` (lookups across lanes with partial lane writes during
-       traffic), ``route_random``; ``cap_v6_48`` on the large build
+       traffic), ``route_random``, and ``cap_v6_48`` on the large build
        (``make perf``)
    * - 3
      - Two-way cuckoo tables with two-entry buckets stop near 90% load and
@@ -47,7 +49,7 @@ make targets.
      - high
      - Tuples and host ways have twice the rated slots, so the rated capacity
        is 50% load.
-     - ``acl_fill``; ``cap_acl`` and ``cap_host`` on the large build
+     - ``acl_fill``, and ``cap_acl`` and ``cap_host`` on the large build
        (``make perf``)
    * - 4
      - A delete that shrinks an array needs a new block. With the last free
@@ -58,8 +60,9 @@ make targets.
        out-of-memory, and every bank keeps a delete reserve of one block per
        size that only deletes use and that the delete's own freed array
        refills. Deletes never fail for memory.
-     - ``unit_lpm_upd`` and ``unit_alloc`` (fill to out-of-memory, then
-       delete everything; back-to-back deletes of one reserve size)
+     - ``unit_lpm_upd`` and ``unit_alloc`` (fill to out-of-memory and then
+       delete everything, with the first two deletes back to back at one
+       reserve size), ``race_route_oom`` (small build)
    * - 5
      - Cleanup after a commit visited only buckets, so a rule placed in the
        stash stayed live in one version, vanished at the next commit and was
@@ -79,14 +82,15 @@ make targets.
        the completion start from the clock the commit is performed.
      - ``latency_throughput`` (route commands delayed by the slot guarantee
        at full lookup load), ``route_grow_race``, the bound checker of the
-       route engine (no free before the commit is performed)
+       route engine (no free before the commit is performed), and the
+       ``brl_free_list`` proof of ``make formal``
    * - 7
      - The small build comes to about 60K cells, above what the flow routes
        comfortably.
      - medium
      - The budget is stated, and result FIFO and delay lines stay small.
-     - ``make synth BUILD=small`` cell count per unit, ``make pnr
-       BUILD=small``
+     - ``make synth BUILD=small`` cell count per unit (two units over
+       budget), ``make pnr BUILD=small``
    * - 8
      - Free blocks never merge. A route flapping in one node takes a two-slot
        array from bump space and leaves a one-slot block each time, so after
@@ -108,7 +112,7 @@ make targets.
        read the host ways.
      - ``v4_v6_host_alias``, ``unit_pipe``
    * - 10
-     - The second review of row 8: with the reserve refilled first, a flapping
+     - Row 8 with its fix: with the reserve refilled first, a flapping
        route keeps its arrays whole, but /24s added to 1,024 nodes in rotation
        still filled the small build's result bank at 7,625 of 16,384 routes,
        because neighbouring free blocks never merged.
@@ -137,7 +141,8 @@ make targets.
      - ``make pnr BUILD=small`` lays out every unit of the small build alone
        from the one configuration and SDC. The whole-build layout is listed as
        not run, with its cell count and the memory it would need.
-     - ``make pnr BUILD=small``
+     - ``make pnr BUILD=small`` (five units pass, ``brl_lpm_pipe`` misses
+       timing and the two ACL units are not finished)
    * - 13
      - The ACL stash, 32 entries of 353 bits in the small build, was in no
        unit's budget and costs about 22.6K cells as flops with a multiplexer
@@ -145,7 +150,7 @@ make targets.
      - medium
      - The stash has its own line of about 23K cells inside the ACL engine's
        budget of 40K.
-     - ``make synth BUILD=small UNIT=brl_acl_upd``
+     - ``make synth BUILD=small UNIT=brl_acl_upd`` (over budget)
    * - 14
      - Pages still fragment. A checkerboard of one-word holes leaves every
        page in class 1, and a two-word add then fails with a quarter of the

@@ -88,8 +88,8 @@ because a fault there mostly fails to build or changes nothing.
 The 30 rows are shared over the seven units in proportion to their lines of
 logic, with at least 3 per unit, and half of them are control lines. Within
 each unit and kind, ``shuf`` orders the candidates with a random source derived
-from seed 11 and the number of rows already in the table, and
-the first ones are taken. The fault on a line is then chosen among its operator
+from seed 11 and the number of rows already in the table, and the first ones
+are taken. The fault on a line is then chosen among its operator
 sites with the same seed. Each drawn fault is linted with Verilator on its
 unit test's file list, and one that does not build gives its place to the next
 line in the shuffled order.
@@ -135,9 +135,9 @@ A mutant build starts from the objects of its unit's unmutated build. Every
 generated C++ file that comes out of Verilator unchanged gets its old time
 stamp back, so make recompiles only the files that the fault changed, which is
 mostly one or two. The Verilator runtime objects are compiled once and copied
-into every unmutated build. The unit tests are compiled at ``-O1`` (``-O0`` for the
-code that runs once), because each one runs for seconds and its build is most
-of the cost.
+into every unmutated build. The unit tests are compiled at ``-O1`` (``-O0``
+for the code that runs once), because each one runs for seconds and its build
+is most of the cost.
 
 =============  ===============================================================
 Result         Meaning
@@ -167,24 +167,23 @@ equivalent. A proved row has a waiver that starts with ``equivalent`` and an
 eqy configuration in ``dv/mutants/m<id>.eqy``, and ``make mutants`` runs that
 proof again each time the row survives. A failed proof counts as a survivor.
 The proof reads the gold design from ``rtl/`` and the gate from a copy with the
-fault in it.
-Any other waiver is a plain reason, and at most two rows may carry one.
+fault in it. Any other waiver is a plain reason, and at most two rows may carry
+one.
 
-Last run
---------
+Results
+-------
 
-After the allocator rework and the changes to the ACL and pipe files, 14 rows
-had lost their line and row 6 no longer built (it indexes the generate block
-of level 16, which does not exist). ``prune`` moved those 15 rows to
-``dropped.csv``, ``draw --fill`` added rows 31 to 45, and the table was
-committed before they were run. Row 20 later lost its line in the same way,
-and row 46 was drawn in its place.
+The table holds 30 rows, numbered from 3 to 46. Sixteen rows have moved to
+``dropped.csv``, fifteen because their line is gone and row 6 because it no
+longer builds (it indexes the generate block of level 16, which does not
+exist). Rows 31 to 46
+were drawn by ``draw --fill`` in their place, and the table was committed
+before they were run.
 
-``make mutants`` then ran all 30 rows, every unmutated unit test passing
-first, and ran the eqy check of row 5 again because the row survived. Of the
-30 rows, 27 were killed, row 5 is proved equivalent and rows 17 and 23 are
-waived, so the target passes. The places are the lines at the time of the
-run.
+``make mutants`` ran all 30 rows, after every unmutated unit test had passed,
+and ran the eqy check of row 5 again because the row survived. Of the 30 rows,
+27 were killed, row 5 is proved equivalent and rows 17 and 23 are waived, so
+the target passes. The places are the lines at the time of the run.
 
 ====  ========  ===============================  ==========
 Row   Kind      Place                            Result
@@ -246,9 +245,9 @@ reset, and a lookup that was in flight when reset came can give a hit with no
 lookup behind it. The probe unit test now runs hitting lookups into its
 mid-stream reset with their key held on the intake, and it kills the row.
 
-The run took 530 s on the shared 8-core machine, at a load average of 10 to 20
-with other builds and layouts beside it. The unit tests have no length option,
-so every mutant runs its test in full.
+This run took 530 s on the shared 8-core machine, at a load average of 10 to
+20 with other builds and layouts beside it. The unit tests have no length
+option, so every mutant runs its test in full.
 
 Late read data probe
 --------------------
@@ -313,8 +312,7 @@ Planted bugs
 
 Each bug below was run against the unit test of its engine and the top-level
 tests ``hazard_*``, ``race_*``, ``route_random`` and ``acl_fill`` on the small
-build at seed 11. The unmodified design passes all of them on this branch. A
-bug is killed by a test that prints ``TEST FAILED`` or fires an assertion.
+build at seed 11. The unmodified design passes all of them. A bug is killed by a test that prints ``TEST FAILED`` or fires an assertion.
 Lines are those of the product files when the copies were made.
 
 ====  ======================  ==================================  ======================  ===============================
@@ -357,7 +355,8 @@ This does not yet show that ``hazard_route_copy`` depends on the word a write
 returns. We ran L1 and L6 again on copies whose RAM model keeps its read data
 across a write (``rdata`` loaded only when ``we`` is low), and
 ``hazard_route_copy`` failed there with the same 30 mismatches and the same
-next hops. The unmodified design passes ``hazard_route_copy`` and ``unit_lpm_upd`` on that model. We did not trace the failing copies. A likely path
+next hops. The unmodified design passes ``hazard_route_copy`` and
+``unit_lpm_upd`` on that model. We did not trace the failing copies. A likely path
 is ``brl_ram_lanes``, which enables only the written lanes on a write, so the
 other lanes go on showing the last word read there, often a lookup's, in both
 models. The unit test is stronger here, because its bench drives noise on every
@@ -370,13 +369,13 @@ copy changes while it waits for its grant, which ``res_req_stable`` in
 rule or a cleanup write that does not copy the active live bits.
 
 L5 made ``hazard_host_moves`` and ``race_host_moves`` print route mismatches
-and wrong completions, but neither test ended. Both ran until the 900 s limit
-of the run script, so by our rule they did not kill it. Their round loops pick
-routes with ``do ... while`` loops over the routes that the model holds, which
-have no bound and wait for no clock edge. We believe one of them spun after the
-wrong completions, because the cycle watchdog, which counts clock edges, did
-not end either test. This was not traced further, and it is a weakness of both
-tests that is not fixed yet.
+and wrong completions, but neither test ended before the 900 s limit of the
+run script, so by our rule they did not kill it. Their round loops picked
+routes with unbounded ``do ... while`` loops over the routes that the model
+holds, and a draw that finds no candidate spins without simulation time
+passing, where the cycle watchdog never fires. A test now ends with a failure
+after a million draws in one time step. The probe runs above predate that
+guard.
 
 L3 survived every test, and we think it cannot be seen. After a write, the
 port's bucket register is not read again before a new read of the same way
