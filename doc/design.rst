@@ -1275,14 +1275,6 @@ build.
 Formal proofs
 -------------
 
-``make formal`` runs every task of the SymbiYosys harnesses in ``dv/formal`` as
-a job of its own, two at a time (``FORMAL_JOBS``), each within
-``FORMAL_TIMEOUT`` (1,800 s). It prints one line per task and fails when any task
-fails, stays undecided, times out or cannot start. On a shared machine running
-other builds, ``make formal`` took 11 to 18 minutes in two full runs, and its
-longest task (the bounded check of ``brl_acl_move``) 362 to 512 s. In the last
-CI run, beside two layouts, the two ACL move tasks took 658 s and 450 s.
-
 A harness drives the unit's inputs freely, under only the assumptions given
 below, and states its property as immediate assertions, because Yosys takes no
 implications or sequences in a proof. The same property is written as
@@ -1335,6 +1327,14 @@ order it took them, after any number of clocks and with any status. The
 never reads a bank at which the route engine itself waits. The bound 33 + s is
 a bubble period, plus s clocks for the bubble to reach the bank, plus one for
 the bubble register.
+
+``make formal`` runs every task of the SymbiYosys harnesses in ``dv/formal`` as
+a job of its own, two at a time (``FORMAL_JOBS``), each within
+``FORMAL_TIMEOUT`` (1,800 s). It prints one line per task and fails when any task
+fails, stays undecided, times out or cannot start. On a shared machine running
+other builds, ``make formal`` took 11 to 18 minutes in two full runs, and its
+longest task (the bounded check of ``brl_acl_move``) 362 to 512 s. In the last
+CI run, beside two layouts, the two ACL move tasks took 658 s and 450 s.
 
 Free lists
 ~~~~~~~~~~
