@@ -575,10 +575,10 @@ UNIT=...``, current counts in the README). We broke the cells down on an
 earlier synthesis, in which the probe had 51,340 cells and the engine 50,871
 with a worst setup slack of +592 ps before placement. In the probe the 64 key
 compares are most of the 19,101 XOR and XNOR cells. The engine holds 13,716
-flops, of which the stash is 11,296. Its 6,025 AO22 and 1,498 OR5 cells are
-mostly the tuple mux on the read data, and synthesis adds about 4,600 fanout
-buffers, mostly on the one-hot tuple selects of that mux. No clock-gate
-wrapper is used.
+flops, of which the stash is 11,296. Its 6,025 AO22 and 1,498 OR5 cells (about
+7,500) are mostly the tuple mux on the read data, and synthesis adds about
+4,600 fanout buffers, mostly on the one-hot tuple selects of that mux. No
+clock-gate wrapper is used.
 
 Moves and the clearing rule
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
