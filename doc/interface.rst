@@ -382,7 +382,8 @@ bad packet's last beat. ``LAST_ERROR`` is cleared only by reset.
 Address    Name               Type   Contents
 =========  =================  =====  ===========================================
 ``0x000``  ``ID``             RO     ``0x42524C4D``
-``0x004``  ``VERSION``        RO     ``0x00010000``
+``0x004``  ``VERSION``        RO     ``0x00010000``, which is [31:16] major
+                                     release 1 and [15:0] minor release 0
 ``0x008``  ``BUILD0``         RO     [15:0] ``NUM_VRF``, [23:16] ``NUM_TUPLES``,
                                      [24] large build
 ``0x00C``  ``BUILD1``         RO     [7:0] lookup latency, [15:8] log2 of host

@@ -95,7 +95,9 @@ package brl_ref_pkg;
   localparam bit [11:0] REG_LARGEST_CLASS = 12'h180;
 
   localparam bit [31:0] ID_VALUE = 32'h4252_4C4D;
-  localparam bit [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam bit [15:0] VERSION_MAJOR = 16'd1;
+  localparam bit [15:0] VERSION_MINOR = 16'd0;
+  localparam bit [31:0] VERSION_VALUE = {VERSION_MAJOR, VERSION_MINOR};
 
   // Transactions
   typedef struct packed {

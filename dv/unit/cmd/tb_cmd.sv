@@ -795,7 +795,7 @@ module tb_cmd;
       };
       $display("test: registers");
       expect_read(ADDR_ID, 32'h4252_4C4D);
-      expect_read(ADDR_VERSION, 32'h0001_0000);
+      expect_read(ADDR_VERSION, {16'd1, 16'd0});
       expect_read(ADDR_BUILD0, {7'b0, 1'(BUILD_LARGE), 8'(NUM_TUPLES), 16'(NUM_VRF)});
       expect_read(ADDR_BUILD1, {
                   8'($clog2(RES_WORDS)), 8'($clog2(ACL_BUCKETS)), 8'($clog2(HOST_BUCKETS)), 8'd37});
