@@ -1,8 +1,8 @@
 // ACL cleanup after a commit. Stage writes record their bucket in a list RAM.
 // Once the last lookup of the old version has passed the compares, we clean
-// the stash in one clock and then visit every listed bucket: one read, and a
-// write only if the inactive live bits differ from the active ones. A batch
-// that overflows the list sweeps every bucket of the tuples it touched instead.
+// the stash in one clock, then read every listed bucket and write it back only
+// where its inactive live bits differ from the active ones. A batch that
+// overflows the list sweeps every bucket of the tuples it touched instead.
 module brl_acl_clean
   import brl_pkg::*;
 #(
@@ -43,8 +43,9 @@ module brl_acl_clean
   localparam int DRAIN_W = $clog2(ACL_DRAIN_CLOCKS + 3);
   localparam int SWEEP_W = TUPLE_IDX_W + ACL_AW + 1;
 
-  // The last lookup of the old version enters cycle 0 in the clock after the
-  // flip, so we add two clocks to the probe's drain time before any write.
+  // We wait two clocks beyond the probe drain time before any write, because
+  // the last lookup of the old version enters cycle 0 in the clock after the
+  // flip.
   localparam logic [DRAIN_W-1:0] DRAIN_WAIT = DRAIN_W'(ACL_DRAIN_CLOCKS + 2);
 
   typedef enum logic [2:0] {
@@ -128,6 +129,7 @@ module brl_acl_clean
       .rdata(list_rdata)
   );
 
+  // List count and overflow
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       touched_q    <= '0;
@@ -147,8 +149,7 @@ module brl_acl_clean
     end
   end
 
-  // Sweep order: both ways of a bucket, then the next bucket, then the next
-  // touched tuple
+  // Overflow sweep, ways first
   assign first_tuple = next_touched(touched_q, -1);
   assign following_tuple = next_touched(touched_q, int'(sweep_q[SWEEP_W-1-:TUPLE_IDX_W]));
   assign sweep_ref = '{
@@ -158,7 +159,7 @@ module brl_acl_clean
       };
   assign sweep_last = sweep_q[ACL_AW:0] == '1;
 
-  // Inactive live bits follow the active ones
+  // Changed and freed entries
   always_comb begin
     bucket  = upd_clean_bucket[current_q.way];
     changed = 1'b0;
@@ -201,12 +202,13 @@ module brl_acl_clean
     endcase
   end
 
+  // Freed entries
   assign clean_upd_free_valid = state_q == CLEAN_WRITE && upd_clean_grant[current_q.way]
                               && freed_q != '0;
   assign clean_upd_free_tuple = current_q.tuple;
   assign clean_upd_free_count = freed_q;
 
-  // Sequence
+  // Cleanup sequence
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q       <= CLEAN_IDLE;

@@ -69,7 +69,7 @@ module brl_acl_port
     assign aclupd_arb_acc[way] = '{we: write_q[way], addr: addr_q[way], wdata: wdata[way]};
   end
 
-  // Grants
+  // Bank grants
   always_comb begin
     for (int way = 0; way < 2; way++) begin
       grant[way] = 1'b0;
@@ -79,6 +79,7 @@ module brl_acl_port
     end
   end
 
+  // Every request granted
   always_comb begin
     port_upd_all_granted = 1'b1;
     for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
@@ -90,7 +91,7 @@ module brl_acl_port
     end
   end
 
-  // Requests
+  // Bank requests
   // During initialization every bank of both ways writes the same address.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -129,8 +130,7 @@ module brl_acl_port
 
   // Read data
   // One tuple mux per way, built as an AND-OR on a one-hot select because it
-  // maps to fewer cells than a binary mux tree. The register is reset, so the
-  // initialization writes, which take their data from it, write zeros.
+  // maps to fewer cells than a binary mux tree.
   always_comb begin
     rdata = '0;
     for (int way = 0; way < 2; way++) begin
@@ -140,6 +140,8 @@ module brl_acl_port
     end
   end
 
+  // The bucket register must be reset, because the initialization writes take
+  // their zeros from it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bucket_q <= '0;

@@ -63,7 +63,7 @@ module brl_acl_stash
     end
   end
 
-  // Head of the command's tuple, picked by an AND-OR on a one-hot select
+  // Head of the command tuple
   always_comb begin
     head_live = '0;
     head_key  = '0;
@@ -75,11 +75,12 @@ module brl_acl_stash
     end
   end
 
+  // Head compare
   assign stash_upd_match  = (head_live & inactive_live) != 2'b00 && head_key == upd_stash_key;
   assign stash_upd_free   = head_live == 2'b00;
   assign stash_upd_active = head_live[upd_stash_version];
 
-  // Entries dead in the new active version
+  // Entries freed by cleanup
   always_comb begin
     for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
       stash_upd_freed[tuple] = '0;
@@ -119,8 +120,8 @@ module brl_acl_stash
   end
 
   // Rule bodies
-  // The ring turns in every clock, so these flops need no enable. Only the
-  // tail of the command's tuple can take a new rule instead of the head.
+  // These flops have no enable, because the ring turns in every clock. Only
+  // the tail of the command tuple can take a new rule instead of the head.
   always_ff @(posedge clk) begin
     for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
       for (int entry = 0; entry < TAIL; entry++) begin

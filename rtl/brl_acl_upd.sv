@@ -1,9 +1,10 @@
-// ACL update engine. We run one stage command at a time: read both home
-// buckets, then write the rule into a free slot, or search a cuckoo path of up
-// to MOVE_BOUND moves and execute it from the free end back, or put the rule in
-// the tuple's stash. The path keeps only addresses and slots, so every step of
-// the execution re-reads its two buckets. A commit flips the active version in
-// one clock and leaves the inactive live bits to brl_acl_clean.
+// ACL update engine. We run one stage command at a time, reading both home
+// buckets and then writing the rule into a free slot, or searching a cuckoo
+// path of up to MOVE_BOUND moves and executing it from the free end back, or
+// putting the rule in the tuple stash. The path keeps only addresses and
+// slots, and every step of the execution re-reads its two buckets. A commit
+// flips the active version in one clock and leaves the inactive live bits to
+// brl_acl_clean.
 module brl_acl_upd
   import brl_pkg::*;
 (
@@ -60,7 +61,7 @@ module brl_acl_upd
     $error("brl_acl_upd picks slots in buckets of two entries");
   end
 
-  // Control
+  // Control state
   state_e                                           state_q;
   logic                                             done_valid_q;
   status_e                                          done_status_q;
@@ -82,7 +83,7 @@ module brl_acl_upd
   logic        [ NUM_TUPLES-1:0][ENTRY_COUNT_W-1:0] entry_count_q;
   logic        [            1:0][      COUNT_W-1:0] version_count_q;
 
-  // Command under way, key already masked
+  // Command under way
   acl_cmd_t                                         cmd_q;
   logic        [TUPLE_IDX_W-1:0]                    tuple;
   acl_entry_t                                       new_entry;
@@ -133,7 +134,7 @@ module brl_acl_upd
   acl_key_t    [            1:0]                    hash_key;
   logic        [            1:0][       ACL_AW-1:0] hash_addr;
 
-  // Decisions
+  // Command decisions
   logic                                             cmd_accept;
   logic                                             finish;
   status_e                                          finish_status;
@@ -159,7 +160,7 @@ module brl_acl_upd
   logic                                             reads_landed;
   logic                                             search_stash;
 
-  // Cleanup
+  // Cleanup wiring
   logic                                             record_valid;
   logic                                             record_way;
   logic                                             clean_issue;
@@ -180,7 +181,7 @@ module brl_acl_upd
     return {bucket[1].live == 2'b00, bucket[0].live == 2'b00};
   endfunction
 
-  // Outputs
+  // Engine outputs
   assign aclupd_cmd_ready = state_q == ST_IDLE && !done_valid_q && !clean_busy;
   assign aclupd_cmd_done_valid = done_valid_q;
   assign aclupd_cmd_done_status = done_status_q;
@@ -197,6 +198,7 @@ module brl_acl_upd
   assign tuple_empty = entry_count_q[tuple] == '0;
   assign mask_equal = mask_q[tuple] == cmd_q.mask;
 
+  // Entry to place
   always_comb begin
     new_entry.live   = inactive_live;
     new_entry.key    = cmd_q.key;
@@ -275,7 +277,7 @@ module brl_acl_upd
     end
   end
 
-  // Placement
+  // Slot placement
   // A new rule goes to the bucket with more free slots, which keeps the load
   // of the two ways even.
   always_comb begin
@@ -422,6 +424,7 @@ module brl_acl_upd
     endcase
   end
 
+  // Sequencer state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q       <= ST_INIT;
@@ -568,9 +571,9 @@ module brl_acl_upd
   end
 
   // Stash scan
-  // The stash ring turns in every clock, so in the four clocks after decode
-  // every entry of the tuple passes the head, where it is compared with the
-  // key, while the home buckets are read.
+  // In the four clocks after decode, while the home buckets are read, every
+  // entry of the tuple passes the head of the turning ring and is compared
+  // with the key there.
   assign scan_done = scan_step_q == SCAN_W'(STASH_ENTRIES);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -648,6 +651,7 @@ module brl_acl_upd
     end
   end
 
+  // Random start way and victim
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lfsr_q <= 16'hACE1;
@@ -656,7 +660,7 @@ module brl_acl_upd
     end
   end
 
-  // Stash
+  // Stash flops
   brl_acl_stash u_stash (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -676,7 +680,7 @@ module brl_acl_upd
       .aclupd_probe_stash(aclupd_probe_stash)
   );
 
-  // Cleanup
+  // Cleanup list and sweep
   // Every stage write is recorded in the clock it is performed.
   assign record_way = port_grant[1] && port_write[1];
   assign record_valid = (port_grant[0] && port_write[0] || record_way) && init_done_q && !clean_busy;

@@ -1,10 +1,9 @@
-// Array allocator of the node banks and the result bank. Every bank is cut into
-// pages of 32 granules, and each page with free room sits on its bank's list
-// for the longest free run in its free map. An allocation takes the head page
-// of the smallest class that fits and a release sets its bits in the map, so
-// free neighbours merge by construction. Maps, links and list heads live in
-// our own RAMs and the delete reserve in brl_alloc_reserve. Freed arrays wait
-// out a full lookup latency in a quarantine FIFO before they reach a map.
+// Array allocator of the node banks and the result bank. Every bank is cut
+// into pages of 32 granules, and each page with free room sits on the bank
+// list for the longest free run in its free map. An allocation takes the head
+// page of the smallest class that fits, and a release sets its bits in the map,
+// which merges free neighbours by construction. Freed arrays wait out a full
+// lookup latency in a quarantine FIFO before they reach a map.
 module brl_alloc
   import brl_pkg::*;
 (
@@ -99,7 +98,7 @@ module brl_alloc
   state_e                          state_q;
   state_e                          state_d;
 
-  // Operation
+  // Operation under work
   alloc_req_t                      req_q;
   logic                            req_pending_q;
   logic                            fallback_q;
@@ -140,7 +139,7 @@ module brl_alloc
   logic        [     OFFSET_W-1:0] fit_index;
   logic                            reserve_try;
 
-  // Initialization
+  // Initialization pass
   logic        [ ALLOC_BANK_W-1:0] init_bank_q;
   logic        [     OFFSET_W-1:0] init_index_q;
   logic                            init_map_write;
@@ -173,13 +172,13 @@ module brl_alloc
   logic                            reserve_valid;
   logic        [  ALLOC_PTR_W-1:0] reserve_ptr;
 
-  // Response
+  // Allocator response
   logic                            respond;
   alloc_rsp_t                      respond_rsp;
   logic                            rsp_valid_q;
   alloc_rsp_t                      rsp_q;
 
-  // Quarantine
+  // Quarantine FIFO
   logic                            free_accept;
   // The quarantine flag of the head is spent inside the quarantine
   /* verilator lint_off UNUSEDSIGNAL */
@@ -203,11 +202,11 @@ module brl_alloc
     return bits;
   endfunction
 
-  // Quarantine
+  // Quarantine FIFO
   assign free_accept = lpmupd_alloc_free_valid && alloc_lpmupd_free_ready;
 
-  // Free ready drops while a response updates a free count, so that every
-  // clock changes at most one count.
+  // We drop free ready while a response updates a free count, to keep the
+  // free counts at one change per clock.
   assign alloc_lpmupd_free_ready = !fifo_full && state_q != ST_INIT && !rsp_valid_q;
 
   brl_alloc_quarantine #(
@@ -236,6 +235,7 @@ module brl_alloc
     size = release_q ? release_size_q : req_q.size;
   end
 
+  // First page of the bank
   always_comb begin
     first_page = '0;
     for (int b = 0; b < ALLOC_BANKS; b++) begin
@@ -245,7 +245,7 @@ module brl_alloc
     end
   end
 
-  // Smallest class at or above the size
+  // Smallest fitting class
   always_comb begin
     for (int i = 0; i < PAGE_GRANULES; i++) begin
       fit[i] = class_vec[i] && (ALLOC_SIZE_W + 1)'(i) >= (ALLOC_SIZE_W + 1)'(size) - 1'b1;
@@ -259,6 +259,7 @@ module brl_alloc
     end
   end
 
+  // Deletes try the reserve first
   assign reserve_try = req_q.for_delete && !fallback_q
       && int'(req_q.size) < (bank == ALLOC_BANK_W'(RES_BANK) ? MAX_RES_ARRAY : MAX_CHILD_ARRAY);
 
@@ -270,6 +271,7 @@ module brl_alloc
       .longest_pos_q(run_pos)
   );
 
+  // Granules of the array
   assign span_mask = below(
       (OFFSET_W + 1)'(pos_q) + (OFFSET_W + 1)'(size)
   ) & ~below(
@@ -277,7 +279,7 @@ module brl_alloc
   );
   assign moving = run_longest != class_old_q;
 
-  // Sequencer
+  // Allocation sequencer
   assign alloc_lpmupd_req_ready = state_q == ST_IDLE;
   assign req_accept = lpmupd_alloc_req_valid && state_q == ST_IDLE;
   assign alloc_busy = req_pending_q || !fifo_empty || (state_q != ST_IDLE && state_q != ST_INIT);
@@ -501,6 +503,7 @@ module brl_alloc
     endcase
   end
 
+  // Sequencer state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= ST_INIT;
@@ -583,7 +586,7 @@ module brl_alloc
     end
   end
 
-  // Class lists, fresh pages and free counts
+  // Per-bank state
   logic count_take;
 
   assign count_take = rsp_valid_q && rsp_q.ok;
@@ -635,7 +638,7 @@ module brl_alloc
       .reserve_ptr     (reserve_ptr)
   );
 
-  // RAMs
+  // Page and list RAMs
   brl_ram_1rw #(
       .DEPTH(TOTAL_PAGES),
       .WIDTH($bits(page_map_t))
@@ -684,7 +687,7 @@ module brl_alloc
       .rdata(head_rdata)
   );
 
-  // Response
+  // Allocator response
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rsp_valid_q <= 1'b0;

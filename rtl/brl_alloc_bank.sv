@@ -1,5 +1,4 @@
-// Allocator state kept per bank: class lists in use, fresh-page pointer,
-// largest class and free granule count
+// Class lists, fresh pages and free counts of every allocator bank
 module brl_alloc_bank
   import brl_pkg::*;
 #(
@@ -11,7 +10,7 @@ module brl_alloc_bank
     input logic clk,
     input logic rst_n,
 
-    // Class lists and fresh pages of the bank under work
+    // Bank under work
     input  logic [ ALLOC_BANK_W-1:0] bank,
     input  logic                     class_set,
     input  logic                     class_clear,
@@ -21,7 +20,7 @@ module brl_alloc_bank
     output logic [      FRESH_W-1:0] fresh,
     output logic                     fresh_left,
 
-    // Free counts
+    // Free count events
     input logic                    take_valid,
     input logic [ALLOC_BANK_W-1:0] take_bank,
     input logic [ALLOC_SIZE_W-1:0] take_size,
@@ -85,6 +84,7 @@ module brl_alloc_bank
     end
   end
 
+  // Bank registers
   for (genvar b = 0; b < ALLOC_BANKS; b++) begin : g_class
     localparam int BANK_FRESH_W = $clog2(bank_granules(b) / PAGE_GRANULES + 1);
 
@@ -106,7 +106,9 @@ module brl_alloc_bank
     assign alloc_cmd_largest_class[b] = largest_q[b];
   end
 
-  // Free granules. The two events never meet in one clock.
+  // Free granules
+  // A take and a give never meet in one clock, because the allocator drops
+  // free ready while its response updates a count.
   logic [ALLOC_BANK_W-1:0] count_bank;
   logic [      FREE_W-1:0] count_now;
   logic [      FREE_W-1:0] count_next;

@@ -37,6 +37,7 @@ module brl_alloc_quarantine
   logic   [ FILL_W-1:0] count;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Clock stamp
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       now_q <= '0;

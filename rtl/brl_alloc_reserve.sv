@@ -87,6 +87,7 @@ module brl_alloc_reserve
   localparam int NODE_TAIL = NODE_RESERVE - (NODE_RESERVE_PAGES - 1) * PAGE_GRANULES;
   localparam int RES_TAIL = RES_RESERVE - (RES_RESERVE_PAGES - 1) * PAGE_GRANULES;
 
+  // Layout checks
   if (reserve_end(
           MAX_CHILD_ARRAY
       ) != NODE_RESERVE || reserve_end(
@@ -129,6 +130,7 @@ module brl_alloc_reserve
   assign init_link = init_last && (init_res ? RES_TAIL : NODE_TAIL) != PAGE_GRANULES;
   assign init_class = OFFSET_W'(PAGE_GRANULES - 1 - (init_res ? RES_TAIL : NODE_TAIL));
 
+  // Initialization step
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       init_bank_q  <= '0;
@@ -141,8 +143,9 @@ module brl_alloc_reserve
     end
   end
 
-  // Table port. A take clears the block it read. A refill puts the front of the
-  // freed array back as the block one size down, unless that block is there.
+  // Table port
+  // A take clears the block it read. A refill puts the front of the freed
+  // array back as the block one size down, unless that block is there.
   always_comb begin
     table_en    = 1'b0;
     table_we    = 1'b0;

@@ -20,8 +20,8 @@ module brl_alloc_run
 
   // Every level halves the segment count. A segment keeps the run at its low
   // end, the run at its high end and its longest run with the start. Segment
-  // registers sit after level SPLIT, so the map is in one clock and the
-  // result two clocks later.
+  // registers sit after level SPLIT, and the result follows the map by two
+  // clocks.
   for (genvar level = 0; level <= LEVELS; level++) begin : g_level
     localparam int SEGMENTS = PAGE_GRANULES >> level;
     localparam int RUN_W = level + 1;
@@ -107,6 +107,7 @@ module brl_alloc_run
     end
   end
 
+  // Result register
   always_ff @(posedge clk) begin
     longest_q     <= CLASS_W'(g_level[LEVELS].best_run[0]);
     longest_pos_q <= g_level[LEVELS].best_pos[0];

@@ -69,8 +69,8 @@ module brl_cmd
     output logic [ACTION_W-1:0] cmd_default_action
 );
 
-  // Each engine takes a command only when idle, so one waiting command per
-  // engine, plus the packet being framed, keeps both engines busy.
+  // One waiting command per engine, plus the packet being framed, keeps both
+  // engines busy, because each engine takes a command only when idle.
   localparam int ROUTE_QUEUE_DEPTH = 1;
   localparam int ACL_QUEUE_DEPTH = 1;
   localparam int ORDER_DEPTH = 4;
@@ -180,7 +180,7 @@ module brl_cmd
 
   logic                        run_q;
 
-  // Framing
+  // Packet framing
   // verilator lint_off UNUSEDSIGNAL
   // Reserved command bits are ignored.
   beat0_t                      beat0;
@@ -217,7 +217,7 @@ module brl_cmd
   acl_cmd_t                    acl_cmd;
   order_entry_t                order_entry;
 
-  // Queues
+  // Engine queues
   logic                        route_push;
   logic                        route_pop;
   logic                        route_empty;
@@ -258,7 +258,7 @@ module brl_cmd
     end
   end
 
-  // Framing
+  // Packet framing
   assign beat0 = cmd_tdata;
   assign beat3 = cmd_tdata;
   assign cmd_tready = run_q & (~pkt_valid_q | dispatch);
@@ -403,13 +403,15 @@ module brl_cmd
     end
   end
 
-  // Dispatch
-  // Room is judged by the opcode alone, so an invalid route or ACL command
-  // may wait for its engine queue. This keeps the checks off the ready path.
+  // Command dispatch
+  // Room is judged by the opcode alone to keep the argument checks off the
+  // ready path. An invalid route or ACL command may therefore wait for its
+  // engine queue.
   assign dispatch   = pkt_valid_q & ~order_full & ~(pkt_route & route_full) & ~(pkt_acl & acl_full);
   assign route_push = dispatch & route_ok;
   assign acl_push   = dispatch & acl_ok;
 
+  // Owner of the command
   always_comb begin
     order_entry.opcode = head_q.opcode;
     order_entry.tag    = head_q.tag;
@@ -509,12 +511,13 @@ module brl_cmd
       .count    (cpl_count)
   );
 
+  // Completion port
   assign cpl_tvalid = ~cpl_empty;
   assign cpl_tdata  = {36'b0, cpl_head};
   assign cpl_tlast  = 1'b1;
   assign cpl_leave  = cpl_tvalid & cpl_tready;
 
-  // Registers
+  // Register block
   brl_cmd_regs u_regs (
       .clk                    (clk),
       .rst_n                  (rst_n),

@@ -5,8 +5,8 @@ module brl_cmd_regs
     input logic clk,
     input logic rst_n,
 
-    // Registers are word aligned, so the byte offset is ignored. CONTROL is the
-    // only writable register and has bits in the two lower bytes alone.
+    // The byte offset is ignored because registers are word aligned. CONTROL is
+    // the only writable register and has bits in the two lower bytes alone.
     // verilator lint_off UNUSEDSIGNAL
     input  logic        axil_awvalid,
     output logic        axil_awready,
@@ -29,7 +29,7 @@ module brl_cmd_regs
     output logic [31:0] axil_rdata,
     output logic [ 1:0] axil_rresp,
 
-    // Events
+    // Counter events
     input logic                   malformed,
     input logic                   cpl_leave,
     input status_e                cpl_status,
@@ -164,6 +164,7 @@ module brl_cmd_regs
     end
   end
 
+  // Write address and data
   always_ff @(posedge clk) begin
     if (axil_awvalid && axil_awready) begin
       aw_word_q <= axil_awaddr[11:2];
@@ -188,10 +189,10 @@ module brl_cmd_regs
   assign cmd_default_action = default_action_q;
 
   // Event counters
-  // A counter clear wins over an event in the same clock, which is then lost.
-  // brl_key reports a lookup or walk one clock after its intake takes it, so
-  // those two strobes are also dropped in the clock after a clear. A lookup
-  // taken in the clock of the clear is then lost like a completion in it.
+  // A clear wins over an event in the same clock, which is then lost. The
+  // lookup and walk strobes come one clock after intake, so we also drop them
+  // in the clock after a clear, and a lookup taken with the clear is lost like
+  // every other event of that clock.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       counter_clear_q <= 1'b0;
@@ -229,6 +230,7 @@ module brl_cmd_regs
     end
   end
 
+  // Last error
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_error_q <= '0;
@@ -243,6 +245,7 @@ module brl_cmd_regs
   assign axil_rdata   = rdata_q;
   assign axil_rresp   = RESP_OKAY;
 
+  // Read mux
   always_comb begin
     read_data = '0;
     unique case (ar_word_q)
@@ -297,6 +300,7 @@ module brl_cmd_regs
     end
   end
 
+  // Read address and data
   always_ff @(posedge clk) begin
     if (axil_arvalid && axil_arready) begin
       ar_word_q <= axil_araddr[11:2];

@@ -49,7 +49,7 @@ module brl_fifo #(
     end
   end
 
-  // Storage
+  // FIFO storage
   always_ff @(posedge clk) begin
     if (push) begin
       data_q[wr_ptr_q] <= push_data;

@@ -71,7 +71,7 @@ module brl_key
   assign walk_accept = lpmupd_key_walk_valid & key_lpmupd_walk_ready;
   assign key_arb_intake_busy = lookup_accept;
 
-  // Normalization
+  // Key normalization
   always_comb begin
     intake_d = '0;
     intake_d.version = aclupd_version;
@@ -103,7 +103,8 @@ module brl_key
     end
   end
 
-  // The intake fields load in every clock, and the two flags qualify them
+  // The intake fields load in every clock without an enable, because the two
+  // flags above qualify them.
   always_ff @(posedge clk) begin
     intake_req_q      <= intake_d.req;
     intake_version_q  <= intake_d.version;
@@ -111,6 +112,7 @@ module brl_key
     intake_walk_len_q <= intake_d.walk_len;
   end
 
+  // Pipeline intake
   always_comb begin
     key_pipe_intake.lookup   = intake_lookup_q;
     key_pipe_intake.walk     = intake_walk_q;
@@ -120,6 +122,7 @@ module brl_key
     key_pipe_intake.walk_len = intake_walk_len_q;
   end
 
+  // Counter strobes
   assign key_cmd_lookup_strobe = intake_lookup_q;
   assign key_cmd_walk_strobe   = intake_walk_q;
 
@@ -140,8 +143,9 @@ module brl_key
     end
   end
 
-  // Result FIFO with bypass. A result waits in the FIFO whenever an older one
-  // is still inside, even if the FIFO has no head to show yet.
+  // Result FIFO with bypass
+  // A result waits in the FIFO whenever an older one is still inside, even if
+  // the FIFO has no head to show yet.
   assign result_fifo_push = pipe_key_result_valid & ~(result_fifo_empty & res_ready);
   assign result_fifo_pop  = result_fifo_head_valid & res_ready;
 

@@ -47,7 +47,8 @@ module brl_key_fifo #(
   logic [        1:0][WIDTH-1:0] pair_wdata;
   logic [        1:0][WIDTH-1:0] pair_rdata;
 
-  // The head flops hold the oldest results, then the RAM, then the lone one
+  // Routing between head, RAM and lone
+  // The head flops hold the oldest results, then the RAM, then the lone one.
   assign ram_idle = (pair_count_q == '0) & ~pair_read_q;
   assign head_left = head_count_q - HEAD_CW'(pop);
   assign direct = ram_idle & (head_left != HEAD_CW'(HEAD_DEPTH)) & (lone_valid_q | push);
@@ -115,13 +116,14 @@ module brl_key_fifo #(
     end
   end
 
-  // Storage
+  // Lone result
   always_ff @(posedge clk) begin
     if (push) begin
       lone_q <= push_data;
     end
   end
 
+  // Head flops
   always_ff @(posedge clk) begin
     for (int entry = 0; entry < HEAD_DEPTH; entry++) begin
       if (pair_read_q && head_wr_q == HEAD_AW'(entry)) begin
@@ -134,6 +136,7 @@ module brl_key_fifo #(
     end
   end
 
+  // FIFO outputs
   assign pop_data   = head_q[head_rd_q];
   assign head_valid = head_count_q != '0;
   assign empty      = count_q == '0;

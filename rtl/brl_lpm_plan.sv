@@ -25,14 +25,14 @@ module brl_lpm_plan
     input  logic              plan_start,
     output logic              plan_done,
 
-    // Outcome
+    // Plan outcome
     output logic    plan_early,
     output status_e plan_status,
 
-    // Reservations
+    // Array reservations
     output logic [ALLOC_BANKS-1:0] plan_alloc_need,
 
-    // Frees, looked up one bank at a time
+    // Frees by bank
     output logic [ ALLOC_BANKS-1:0] plan_free_need,
     input  logic [ALLOC_BANK_W-1:0] free_bank,
     output logic                    plan_free_path,
@@ -49,13 +49,13 @@ module brl_lpm_plan
     output logic [ALLOC_SIZE_W-1:0] plan_copy_new_size,
     output logic [ALLOC_SIZE_W-1:0] plan_copy_rank,
 
-    // New path below the last node
+    // New nodes below the path
     output logic [NUM_LEVELS-1:0] plan_grow_single,
     output logic                  plan_grow_res,
     output logic [           3:0] plan_target_level,
     output logic [           4:0] plan_target_pos,
 
-    // Commit word, before the new pointers are filled in
+    // Commit word before pointer fill
     output logic                         plan_commit_root,
     output logic        [           3:0] plan_commit_level,
     output logic        [NODE_PTR_W-1:0] plan_commit_addr,
@@ -76,7 +76,7 @@ module brl_lpm_plan
     return total;
   endfunction
 
-  // Levels below the target can survive a collapse
+  // Target level and survivors
   logic [LEVEL_W+1:0] len_less_one;
   logic [LEVEL_W-1:0] target_level;
   logic [DEPTH_W-1:0] target_depth;
@@ -100,6 +100,7 @@ module brl_lpm_plan
   logic        [NODE_PTR_W-1:0] keep_addr_q;
   node_word_t                   keep_word_q;
 
+  // Walk flags
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_any_q <= 1'b0;
@@ -115,6 +116,7 @@ module brl_lpm_plan
     end
   end
 
+  // Deepest and surviving nodes
   always_ff @(posedge clk) begin
     if (pipe_lpmupd_walk_root_valid) begin
       root_q <= pipe_lpmupd_walk_root;
@@ -161,6 +163,7 @@ module brl_lpm_plan
   assign keep_below    = (EBM_W'(1) << keep_nibble) - 1'b1;
   assign target_exists = last_any_q && (last_level_q == target_level);
 
+  // First step
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s1 <= 1'b0;
@@ -192,7 +195,8 @@ module brl_lpm_plan
   logic [BANK_W-1:0] grow_bank;
   logic [BANK_W-1:0] keep_bank;
 
-  // Bank of the changed child array. Bank 0 means the root entry owns it.
+  // Bank of the changed child array
+  // Bank 0 means that the root entry owns the array.
   assign grow_bank = last_any_q ? {1'b0, last_level_q} + 1'b1 : '0;
   assign keep_bank = keep_any_q ? {1'b0, keep_level_q} + 1'b1 : '0;
 
@@ -234,7 +238,7 @@ module brl_lpm_plan
     decision.status = STATUS_OK;
 
     if (zero_len_s1) begin
-      // Default route in the root entry
+      // Default route
       decision.commit_root = 1'b1;
       decision.def_write   = 1'b1;
       if (!cmd_del && root_q.def_valid) begin
@@ -246,6 +250,7 @@ module brl_lpm_plan
       end
 
     end else if (!cmd_del && prefix_hit_s1) begin
+      // Add of a present prefix
       decision.early  = 1'b1;
       decision.status = STATUS_DUPLICATE;
 
@@ -285,13 +290,14 @@ module brl_lpm_plan
         decision.old_free             = 1'b1;
         decision.ebm_set              = 1'b1;
       end else begin
-        // New level-0 node under the root
+        // New level-0 node
         decision.grow_single[0] = 1'b1;
         decision.commit_root    = 1'b1;
         decision.node_set       = 1'b1;
       end
 
     end else if (!prefix_hit_s1) begin
+      // Delete of a missing prefix
       decision.early  = 1'b1;
       decision.status = STATUS_NOT_FOUND;
 
@@ -312,8 +318,9 @@ module brl_lpm_plan
       decision.fill_res             = res_count_s1 != ALLOC_SIZE_W'(1);
 
     end else begin
-      // Delete with collapse. Every removed node below the survivor was an
-      // only child, so its array is the one word at its path address.
+      // Delete with collapse
+      // Every removed node below the survivor was an only child, so its array
+      // is the one word at its path address.
       decision.free_need[RES_BANK] = 1'b1;
       for (int i = 0; i < NUM_LEVELS - 1; i++) begin
         if (removed_s1[i]) begin
@@ -335,12 +342,14 @@ module brl_lpm_plan
         decision.fill_child            = keep_count_s1 != ALLOC_SIZE_W'(1);
         decision.child_clear           = keep_count_s1 == ALLOC_SIZE_W'(1);
       end else begin
+        // Collapse up to the root
         decision.free_need[0] = 1'b1;
         decision.commit_root  = 1'b1;
         decision.node_clear   = 1'b1;
       end
     end
 
+    // Early outcomes reserve nothing
     if (decision.early) begin
       decision.alloc_need  = '0;
       decision.free_need   = '0;
@@ -350,6 +359,7 @@ module brl_lpm_plan
     end
   end
 
+  // Second step
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       plan_done <= 1'b0;
@@ -391,7 +401,8 @@ module brl_lpm_plan
   assign plan_fill_child = decision_q.fill_child;
   assign plan_fill_res = decision_q.fill_res;
 
-  // Free of one bank. Only the copied array has a size other than one.
+  // Free of one bank
+  // Only the copied array has a size other than one.
   always_comb begin
     plan_free_path   = 1'b0;
     plan_free_ptr    = ALLOC_PTR_W'(last_word_q.res_ptr);

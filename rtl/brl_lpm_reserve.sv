@@ -39,7 +39,7 @@ module brl_lpm_reserve
     input  logic                    free_refill,
     output logic                    free_settled,
 
-    // Allocator
+    // Allocator ports
     output logic        lpmupd_alloc_req_valid,
     output alloc_req_t  lpmupd_alloc_req,
     input  logic        alloc_lpmupd_req_ready,
@@ -64,7 +64,7 @@ module brl_lpm_reserve
     return (copy_en && bank == copy_bank) ? copy_size : ALLOC_SIZE_W'(1);
   endfunction
 
-  // Pointer of one bank, as a one-hot AND-OR select
+  // Pointer of one bank
   function automatic logic [ALLOC_PTR_W-1:0] bank_ptr(
       input logic [ALLOC_BANKS-1:0][ALLOC_PTR_W-1:0] ptrs, input logic [ALLOC_BANK_W-1:0] bank);
     logic [ALLOC_PTR_W-1:0] ptr;
@@ -75,7 +75,7 @@ module brl_lpm_reserve
     return ptr;
   endfunction
 
-  // Requests
+  // Allocation requests
   logic       [ ALLOC_BANKS-1:0]                  pending_q;
   logic       [ ALLOC_BANKS-1:0]                  issued_q;
   logic       [ ALLOC_BANKS-1:0]                  granted_q;
@@ -98,6 +98,7 @@ module brl_lpm_reserve
   assign reserve_ptr = ptr_q;
   assign reserve_copy_ptr = bank_ptr(ptr_q, copy_bank);
 
+  // Requests in flight
   always_comb begin
     issued_next = issued_q;
     if (alloc_lpmupd_rsp_valid) begin
@@ -111,6 +112,7 @@ module brl_lpm_reserve
   assign lpmupd_alloc_req_valid = req_valid_q;
   assign lpmupd_alloc_req = req_q;
 
+  // Request state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_q   <= '0;
@@ -160,7 +162,7 @@ module brl_lpm_reserve
     end
   end
 
-  // Frees, one bank at a time
+  // Frees by bank
   logic        [ALLOC_BANKS-1:0] free_pending_q;
   logic                          free_valid_q;
   alloc_free_t                   free_q;

@@ -17,7 +17,7 @@ module brl_ram_1rw #(
 
   localparam int NUM_SHAPES = 7;
 
-  // Macro shapes, in the order tried
+  // Macro shapes
   localparam int SHAPE_DEPTH[NUM_SHAPES] = '{2048, 256, 256, 256, 256, 128, 512};
   localparam int SHAPE_WIDTH[NUM_SHAPES] = '{39, 256, 128, 64, 32, 64, 8};
   localparam int SHAPE_AREA[NUM_SHAPES] = '{3354, 2752, 1376, 688, 344, 344, 172};

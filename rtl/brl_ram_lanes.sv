@@ -1,4 +1,4 @@
-// Lane-written RAM: one brl_ram_1rw per lane, sharing the address
+// Lane-written RAM built from one brl_ram_1rw per lane
 module brl_ram_lanes #(
     parameter int DEPTH = 1024,
     parameter int LANES = 4,
@@ -15,6 +15,8 @@ module brl_ram_lanes #(
 
   logic read;
 
+  // A write enables only the lanes it writes, and the other lanes keep the
+  // read data of their last access.
   assign read = ~|lane_we;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane

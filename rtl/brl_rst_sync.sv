@@ -1,4 +1,4 @@
-// Reset synchronizer: asynchronous assertion, synchronous release
+// Reset synchronizer with asynchronous assertion and synchronous release
 module brl_rst_sync (
     input  logic clk,
     input  logic rst_n,

@@ -19,8 +19,9 @@ module brl_slot_arb
     input logic [ HOST_WAYS-1:0] pipe_arb_host_use,
     input logic                  probe_arb_acl_use,
 
-    // Requests and grants. The access words go from the requester straight to
-    // the bank, so only the valids pass through here.
+    // Requests and grants
+    // The access words go from the requester straight to the bank, and only
+    // the valids pass through here.
     input  logic lpmupd_arb_root_valid,
     output logic arb_lpmupd_root_grant,
 
@@ -43,6 +44,8 @@ module brl_slot_arb
     output logic [NUM_TUPLES-1:0][1:0] arb_probe_acl_valid
 );
 
+  // The bubble flop adds a clock, so we decide in the 31st busy clock in a row
+  // and the 32nd intake slot is the idle one.
   localparam int RUN_W = $clog2(BUBBLE_PERIOD);
   localparam logic [RUN_W-1:0] RUN_LIMIT = RUN_W'(BUBBLE_PERIOD - 2);
 

@@ -21,10 +21,11 @@ module brl_acl_move_chk
 
   default disable iff (!rst_sync_n);
 
+  // Watched rule
   // We watch one rule at a time, the first one added while nothing is watched
-  // or the watched rule is gone from both versions. Its liveness per version
-  // follows the completions, and at a flip the new inactive version takes the
-  // active one, which cleanup copies before the next command.
+  // or while the watched rule is gone from both versions. Its live bits follow
+  // the completions, and at a flip the new inactive version takes the active
+  // one, as cleanup does before the next command.
   acl_cmd_t               open_queue   [$];
   acl_cmd_t               open_cmd;
   logic                   watch_valid;
@@ -73,7 +74,7 @@ module brl_acl_move_chk
     end
   end
 
-  // Lookups of the watched rule's key while it is live in their version
+  // Lookups expecting the watched rule
   always_comb begin
     lookup_key.vrf = key_pipe_intake.req.vrf;
     lookup_key.fam = key_pipe_intake.req.fam;
@@ -91,6 +92,7 @@ module brl_acl_move_chk
     end
   end
 
+  // Expected hits down to the merge
   always_ff @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
       expect_q <= '0;

@@ -37,7 +37,7 @@ module brl_acl_probe_chk
     end
   end
 
-  // Per entry matches, one clock later
+  // Entry matches one clock later
   logic [NUM_TUPLES-1:0][TUPLE_OPTIONS-1:0][MATCH_W-1:0] entry_match_s3;
 
   always_ff @(posedge clk) begin
@@ -55,7 +55,7 @@ module brl_acl_probe_chk
     end
   end
 
-  // The registered tuple match is the hit of one of its entries
+  // Tuple match from its entries
   logic [NUM_TUPLES-1:0] tuple_best_wrong_s3;
 
   always_comb begin
@@ -148,8 +148,9 @@ module brl_acl_probe_chk
 
   default disable iff (!rst_n);
 
-  // Reset, checked from the second rising edge of a reset, because a reset
-  // that is low when the simulation starts gives the asynchronous reset no edge
+  // Nothing used in reset
+  // We check from the second rising edge of a reset, because a reset that is
+  // already low at time zero gives the asynchronous reset no edge.
   bit reset_seen;
   initial reset_seen = 1'b0;
   always @(posedge clk) reset_seen <= !rst_n;
@@ -157,7 +158,7 @@ module brl_acl_probe_chk
   no_use_in_reset :
   assert property (disable iff (1'b0) !rst_n && reset_seen |-> !probe_arb_acl_use && !probe_pipe_result.acl_hit);
 
-  // Intake
+  // Intake slot kind
   intake_single_kind :
   assert property (!(key_probe_intake.lookup && key_probe_intake.walk));
   intake_known :
@@ -184,14 +185,14 @@ module brl_acl_probe_chk
     assert property (!tuple_best_wrong_s3[tuple]);
   end
 
-  // A hit needs a valid lookup, an equal key and the live bit of its version.
+  // Version filter
   // The options of a tuple share one property to keep the assertion count down.
   for (genvar tuple = 0; tuple < NUM_TUPLES; tuple++) begin : g_filter
     hit_needs_live :
     assert property ((hit_s3[tuple] & ~allowed_s3[tuple]) == '0);
   end
 
-  // Coverage
+  // Match coverage
   cov_stash_match :
   cover property (stash_match_s3);
   cov_bucket_match_way0 :
@@ -203,7 +204,7 @@ module brl_acl_probe_chk
   cov_tuple_tie :
   cover property (tuple_tie_s3);
 
-  // Result
+  // Result format
   result_known :
   assert property (!$isunknown(probe_pipe_result));
   hit_from_probed_lookup :

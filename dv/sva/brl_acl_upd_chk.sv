@@ -36,8 +36,8 @@ module brl_acl_upd_chk
   localparam int SINCE_W = 8;
   localparam int TUPLE_IDX_W = NUM_TUPLES > 1 ? $clog2(NUM_TUPLES) : 1;
 
-  // Bank contents as written through the grants. The checker keeps its own
-  // copy because the banks live in brl_acl_probe.
+  // Shadow banks
+  // We keep our own copy of the banks, because they live in brl_acl_probe.
   acl_bucket_t                                   shadow_q       [NUM_TUPLES][2][ACL_BUCKETS];
   logic        [NUM_TUPLES-1:0][1:0]             read_return_q;
   logic        [NUM_TUPLES-1:0][1:0][ACL_AW-1:0] read_addr_q;
@@ -60,9 +60,10 @@ module brl_acl_upd_chk
   acl_acc_t    [           1:0]                  acc_q;
   logic        [           1:0]                  acc_same;
 
-  // Read data against the shadow. The shadow word is fetched only for a read
-  // that returns, because copying a bucket per tuple and way every clock was
-  // a large share of the simulation time.
+  // Read data against the shadow
+  // We fetch the shadow word only for a read that returns, because copying a
+  // bucket per tuple and way in every clock took a large share of the
+  // simulation time.
   always_comb begin
     for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
       for (int way = 0; way < 2; way++) begin
@@ -75,7 +76,7 @@ module brl_acl_upd_chk
     end
   end
 
-  // Requests waiting for a grant, against one copy of each way's access word
+  // Requests held until granted
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       waiting_q <= '0;
@@ -96,8 +97,9 @@ module brl_acl_upd_chk
 
   default disable iff (!rst_n);
 
-  // The helpers take the version as an argument, so that the stash check
-  // below can stay out of line
+  // Entry helpers
+  // The helpers take the version as an argument so that the stash check below
+  // can stay out of line.
   function automatic logic [1:0] only_inactive(input logic version);
     return version ? 2'b01 : 2'b10;
   endfunction
@@ -114,7 +116,7 @@ module brl_acl_upd_chk
     return masked_prior == masked_written;
   endfunction
 
-  // An identical copy in the entry's other home bucket or in the stash
+  // Identical copy elsewhere
   function automatic logic copy_elsewhere(input logic [TUPLE_IDX_W-1:0] tuple, input logic way,
                                           input acl_entry_t entry);
     acl_bucket_t other;
@@ -130,6 +132,7 @@ module brl_acl_upd_chk
     return found;
   endfunction
 
+  // Stage write check
   function automatic logic command_write_ok(input logic [TUPLE_IDX_W-1:0] tuple, input logic way,
                                             input logic [ACL_AW-1:0] addr,
                                             input acl_bucket_t wdata);
@@ -154,6 +157,7 @@ module brl_acl_upd_chk
     return ok;
   endfunction
 
+  // Cleanup of one entry
   function automatic acl_entry_t cleaned(input acl_entry_t entry, input logic version);
     acl_entry_t result;
     result = entry;
@@ -161,6 +165,7 @@ module brl_acl_upd_chk
     return result;
   endfunction
 
+  // Cleanup write check
   function automatic logic cleanup_write_ok(input logic [TUPLE_IDX_W-1:0] tuple, input logic way,
                                             input logic [ACL_AW-1:0] addr,
                                             input acl_bucket_t wdata);
@@ -176,6 +181,7 @@ module brl_acl_upd_chk
     return ok;
   endfunction
 
+  // Stash entry check
   function automatic logic stash_change_ok(input acl_entry_t prior, input acl_entry_t written,
                                            input logic version, input logic cleanup);
     if (prior == written) begin
@@ -202,6 +208,7 @@ module brl_acl_upd_chk
 
   assign cmd_accept = cmd_aclupd_valid && aclupd_cmd_ready;
 
+  // Tallies and open commands
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_return_q  <= '0;
@@ -267,6 +274,7 @@ module brl_acl_upd_chk
     end
   end
 
+  // Stage command accesses
   always_comb begin
     for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
       for (int way = 0; way < 2; way++) begin
@@ -278,7 +286,7 @@ module brl_acl_upd_chk
     end
   end
 
-  // A write still waiting for its slot, outside cleanup and initialization
+  // Stage write waiting for a slot
   always_comb begin
     write_pending = 1'b0;
     for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
@@ -289,14 +297,14 @@ module brl_acl_upd_chk
     write_pending &= aclupd_init_done && !aclupd_cleanup;
   end
 
-  // An add past its two home reads is searching or executing a cuckoo path
+  // Add on a cuckoo path
   assign displacing = cmd_open_q && !aclupd_cmd_done_valid && open_op_q == ACL_OP_ADD
                     && cmd_reads_q > TALLY_W'(2);
 
-  // Nothing offered in reset. Sampled on the falling edge after a rising edge
-  // in reset, because a reset that is already low when the simulation starts
-  // gives the asynchronous reset no edge, so it takes effect at the first
-  // rising edge.
+  // Nothing offered in reset
+  // We sample on the falling edge after a rising edge in reset, because a
+  // reset that is already low at time zero gives the asynchronous reset no
+  // edge and only takes effect at the first rising edge.
   bit reset_seen;
   initial reset_seen = 1'b0;
   always @(posedge clk) reset_seen <= !rst_n;
@@ -320,7 +328,7 @@ module brl_acl_upd_chk
       aclupd_cmd_done_status
   ));
 
-  // Version flips only for a commit, and the completion follows at once
+  // Version flip on commit
   flip_for_commit :
   assert property ($changed(aclupd_version) |-> $past(commit_open_q));
   flip_completes :
@@ -335,15 +343,14 @@ module brl_acl_upd_chk
   done_after_writes :
   assert property ($rose(aclupd_cmd_done_valid) |-> !write_pending);
 
-  // A batch that fits the list costs one read per recorded write and at most
-  // one write per read
+  // Cost of a listed batch
   cleanup_list_cost :
   assert property ($fell(
       aclupd_cleanup
   ) && batch_writes_q <= TALLY_W'(LIST_DEPTH) |-> clean_reads_q == batch_writes_q &&
       clean_writes_q <= clean_reads_q);
 
-  // Coverage
+  // Insert and cleanup coverage
   logic add_done;
   assign add_done = $rose(
       aclupd_cmd_done_valid
@@ -368,8 +375,8 @@ module brl_acl_upd_chk
   cov_cleanup_sweep :
   cover property ($fell(aclupd_cleanup) && batch_writes_q > TALLY_W'(LIST_DEPTH));
 
-  // Each way serves one tuple at a time outside initialization, so the write
-  // checks below look at one bucket per way.
+  // The write checks below look at one bucket per way, because each way
+  // serves one tuple at a time outside initialization.
   for (genvar way = 0; way < 2; way++) begin : g_write
     logic                          write_seen;
     logic        [TUPLE_IDX_W-1:0] write_tuple;
@@ -391,7 +398,7 @@ module brl_acl_upd_chk
       write_data = aclupd_arb_acc[way].wdata;
     end
 
-    // The write checks run only in a clock with a write
+    // Write checks
     always_comb begin
       command_write_wrong = 1'b0;
       cleanup_write_wrong = 1'b0;
@@ -412,13 +419,13 @@ module brl_acl_upd_chk
     assert property (!cleanup_write_wrong);
   end
 
-  // Copy before clear relies on one stage write at a time
+  // Copy before clear relies on one stage write at a time.
   single_command_write :
   assert property ($onehot0(command_write));
 
-  // Stash entries change only in the ways a stage command or a cleanup may
+  // Stash step check
   // The ring of one tuple moves on by one entry in every clock, and an entry
-  // changes on the way only as a stage command or a cleanup may change it
+  // changes on the way only as a stage command or a cleanup may change it.
   function automatic logic stash_step_ok(input acl_stash_t prior, input acl_stash_t now,
                                          input logic version, input logic cleanup);
     /*verilator no_inline_task*/
@@ -460,8 +467,8 @@ module brl_acl_upd_chk
     assert property (aclupd_init_done && $past(aclupd_init_done) |-> !step_wrong);
   end
 
-  // The probe uses each tuple's mask without a pipeline, so a mask may change
-  // only while nothing of its tuple is live in the banks or the stash. The
+  // A mask may change only while nothing of its tuple is live in the banks or
+  // the stash, because the probe uses each tuple mask without a pipeline. The
   // banks are scanned only in a clock where a mask has changed.
   function automatic logic tuple_holds_live(input int tuple);
     for (int way = 0; way < 2; way++) begin
@@ -498,6 +505,7 @@ module brl_acl_upd_chk
     assert property (aclupd_init_done && $past(aclupd_init_done) |-> !mask_wrong);
   end
 
+  // Requests, cleanup timing and read data
   for (genvar tuple = 0; tuple < NUM_TUPLES; tuple++) begin : g_tuple
     for (genvar way = 0; way < 2; way++) begin : g_way
       request_held :

@@ -47,7 +47,8 @@ module brl_alloc_chk
     input logic                     reserve_refilled
 );
 
-  // Shadow states of a granule. Free and reserve granules have no entry.
+  // Granule states
+  // Free and reserve granules have no entry in the shadow.
   localparam int GRANULE_HANDED = 0;
   localparam int GRANULE_QUARANTINED = 1;
 
@@ -92,7 +93,7 @@ module brl_alloc_chk
     return (longint'(bank) << 32) | ptr;
   endfunction
 
-  // Bank and first granule of a page
+  // First granule of a page
   function automatic longint page_granule(input longint page);
     longint first;
     first = 0;
@@ -168,7 +169,7 @@ module brl_alloc_chk
   delete_never_out_of_memory :
   assert property (alloc_lpmupd_rsp_valid && outstanding_req_q.for_delete |-> alloc_lpmupd_rsp.ok);
 
-  // Frees
+  // Free requests
   free_held :
   assert property (lpmupd_alloc_free_valid && !alloc_lpmupd_free_ready |=>
       lpmupd_alloc_free_valid && $stable(
@@ -184,10 +185,10 @@ module brl_alloc_chk
   assert property (lpmupd_alloc_free_valid |->
       int'(lpmupd_alloc_free.ptr[OFFSET_W-1:0]) + int'(lpmupd_alloc_free.size) <= PAGE_GRANULES);
 
-  // Shadow ownership of every granule and shadow map and class of every
-  // page. The checks of one clock raise a flag that the properties below see
-  // in the next clock. The shadows take blocking writes, because one clock
-  // may touch a granule twice.
+  // Shadow ownership, maps and classes
+  // The checks of one clock raise a flag that the properties below see in the
+  // next clock. The shadows take blocking writes, because one clock may touch
+  // a granule twice.
   /* verilator lint_off BLKSEQ */
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -219,8 +220,9 @@ module brl_alloc_chk
       head_class_wrong_q    <= 1'b0;
       release_class_wrong_q <= 1'b0;
 
-      // Map writes: a free granule belongs to no live array, and a
-      // quarantined one only once its quarantine is over
+      // Map writes
+      // A granule written free must belong to no handed-out array, and a
+      // quarantined one must have waited out its quarantine.
       if (map_write) begin
         longint first;
         first = page_granule(longint'(map_page));
@@ -242,7 +244,7 @@ module brl_alloc_chk
         page_map_q[longint'(map_page)] = map_free;
       end
 
-      // List moves keep every listed page on the class of its longest run
+      // Page classes on list moves
       if (unlink) begin
         page_class_q[longint'(work_page)] = 0;
       end
@@ -333,7 +335,7 @@ module brl_alloc_chk
   release_after_quarantine :
   assert property (!released_early_q);
 
-  // Classes
+  // Page classes
   map_keeps_longest_start :
   assert property (!pos_not_longest_q);
   link_class_is_longest_run :
@@ -388,7 +390,8 @@ module brl_alloc_chk
   cov_out_of_memory :
   cover property (cover_event[7]);
 
-  // Hit counts, in the order above, so that a testbench can insist on them
+  // Cover hit counts
+  // A testbench can insist on these counts, which follow the order above.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int i = 0; i < COVER_POINTS; i++) begin

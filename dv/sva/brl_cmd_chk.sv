@@ -169,8 +169,9 @@ module brl_cmd_chk
     end
   end
 
-  // Reset, checked from the second rising edge of a reset, because a reset
-  // that is low when the simulation starts gives the asynchronous reset no edge
+  // Nothing offered in reset
+  // We check from the second rising edge of a reset, because a reset that is
+  // already low at time zero gives the asynchronous reset no edge.
   bit reset_seen;
   initial reset_seen = 1'b0;
   always @(posedge clk) reset_seen <= !rst_n;
@@ -261,12 +262,9 @@ module brl_cmd_chk
   assert property (32'(route_count) <= 32'(order_count) && 32'(acl_count) <= 32'(order_count));
 
 
-  // Opcode and status pairs that can complete. An add removes nothing, so it
-  // never answers not found. A delete places nothing, so it never answers
-  // duplicate, and a route delete never answers table full because its arrays
-  // come from the allocator's delete reserve. An ACL delete only clears a live
-  // bit and allocates nothing. A commit only flips the active version and
-  // answers ok, or invalid when its framing is bad.
+  // Possible opcode and status pairs
+  // A route delete never answers table full, because its arrays come from the
+  // delete reserve of the allocator.
   function automatic logic pair_possible(input logic [OPCODE_W-1:0] opcode, input status_e status);
     unique case (opcode)
       OP_ROUTE_ADD, OP_ACL_ADD: return status != STATUS_NOT_FOUND;
@@ -280,7 +278,7 @@ module brl_cmd_chk
   cpl_pair_possible :
   assert property (cpl_leave |-> pair_possible(cpl_tdata[23:16], status_e'(cpl_tdata[27:24])));
 
-  // Cover points, one per opcode and status it can return
+  // Completion cover points
   function automatic logic completes(input logic [OPCODE_W-1:0] opcode, input status_e status);
     return cpl_leave && cpl_tdata[23:16] == opcode && cpl_tdata[27:24] == status;
   endfunction

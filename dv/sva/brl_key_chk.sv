@@ -32,9 +32,9 @@ module brl_key_chk
 
   default disable iff (!rst_n);
 
-  // Reset. We check from the second rising edge of a reset, because a reset
-  // that is already low when the simulation starts gives the asynchronous
-  // reset no edge, so the flops only take it at the first rising edge.
+  // Idle in reset
+  // We check from the second rising edge of a reset, because a reset that is
+  // already low at time zero gives the asynchronous reset no edge.
   bit reset_seen;
   initial reset_seen = 1'b0;
   always @(posedge clk) reset_seen <= !rst_n;
@@ -52,7 +52,7 @@ module brl_key_chk
       lpmupd_key_walk
   ));
 
-  // Intake
+  // Intake gating
   ready_gated :
   assert property (req_ready |-> init_done_q && !arb_key_bubble);
   walk_yields :
@@ -60,7 +60,7 @@ module brl_key_chk
   intake_single :
   assert property (!(intake_lookup_q && intake_walk_q));
 
-  // Credits
+  // Credit bounds
   credit_bound :
   assert property (credit_count_q <= CREDIT_W'(RESULT_FIFO_DEPTH));
   fifo_within_credit :
@@ -74,8 +74,9 @@ module brl_key_chk
   res_held :
   assert property (res_valid && !res_ready |=> res_valid && $stable(res_result));
 
-  // Result order. We keep the tags of accepted lookups in order, and every
-  // result that leaves must carry the oldest one.
+  // Result order
+  // We keep the tags of accepted lookups in order, and every result that
+  // leaves must carry the oldest one.
   logic [TAG_W-1:0] tag_queue   [$];
   logic [TAG_W-1:0] oldest_tag;
   int               lookups_out;

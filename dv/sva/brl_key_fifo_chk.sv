@@ -28,7 +28,7 @@ module brl_key_fifo_chk #(
 
   default disable iff (!rst_n);
 
-  // Reference FIFO, written from the ports alone
+  // Reference FIFO from the ports
   logic [WIDTH-1:0] model_q[DEPTH];
   logic [$clog2(DEPTH)-1:0] model_rd_q;
   logic [$clog2(DEPTH)-1:0] model_wr_q;
@@ -48,6 +48,7 @@ module brl_key_fifo_chk #(
     end
   end
 
+  // Handshake, counts and order
   key_fifo_no_overflow :
   assert property (push |-> !full || pop);
   key_fifo_no_underflow :
@@ -64,6 +65,7 @@ module brl_key_fifo_chk #(
   key_fifo_order :
   assert property (head_valid |-> pop_data == model_q[model_rd_q]);
 
+  // Pair and full coverage
   cov_key_fifo_pairs :
   cover property (pair_count_q >= (PAIR_AW + 1)'(4));
   cov_key_fifo_full :

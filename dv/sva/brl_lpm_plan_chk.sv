@@ -8,7 +8,7 @@ module brl_lpm_plan_chk (
     input logic keep_any_q
 );
 
-  // Walk nodes since the last walk start or reset
+  // Node seen in this walk
   logic node_seen_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -26,7 +26,7 @@ module brl_lpm_plan_chk (
 
   default disable iff (!rst_n);
 
-  // The plan names a node only after the walk has returned one
+  // Plan nodes come from the walk
   last_node_returned :
   assert property (last_any_q |-> node_seen_q);
 

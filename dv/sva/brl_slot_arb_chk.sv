@@ -41,7 +41,7 @@ module brl_slot_arb_chk
 
   default disable iff (!rst_n);
 
-  // Grants only to a waiting client on an idle bank
+  // Grants on idle banks only
   root_grant_ok :
   assert property (arb_lpmupd_root_grant |-> lpmupd_arb_root_valid && !pipe_arb_root_use);
   res_grant_lpmupd_ok :
@@ -65,8 +65,9 @@ module brl_slot_arb_chk
         lpmupd_arb_host_valid[way]);
   end
 
+  // ACL bank grants
   // The ACL banks of every tuple and way share one property of each kind, so
-  // that the simulator evaluates two properties a clock instead of 64
+  // that the simulator evaluates two properties a clock instead of 64.
   logic [NUM_TUPLES-1:0][1:0] acl_waiting_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -120,10 +121,11 @@ module brl_slot_arb_chk
   bubble_blocks_intake :
   assert property (arb_key_bubble |-> !key_arb_intake_busy);
 
-  // Waits at each bank. A request counts the clocks in which a lookup keeps
-  // its bank busy, and must see a slot free of lookups within a bubble period
-  // plus the clocks the bubble takes from intake to that bank. A walk is update
-  // work too, so a slot that a walk takes does not count.
+  // Wait at each bank
+  // A request counts the clocks in which a lookup keeps its bank busy, and
+  // must see a slot free of lookups within a bubble period plus the clocks the
+  // bubble takes from intake to that bank. A slot taken by a walk is not
+  // counted, because a walk is update work too.
   localparam int WAIT_LIMIT = BUBBLE_PERIOD + STG_RES_ACC + 1;
   localparam int WAIT_W = $clog2(WAIT_LIMIT + 1);
 
@@ -144,6 +146,7 @@ module brl_slot_arb_chk
     return WAIT_W'(BUBBLE_PERIOD + stage + 1);
   endfunction
 
+  // Lookup slots down the pipeline
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lookup_slot_q <= '0;
@@ -152,6 +155,7 @@ module brl_slot_arb_chk
     end
   end
 
+  // Wait counters
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       root_wait_q <= '0;
@@ -187,6 +191,7 @@ module brl_slot_arb_chk
     end
   end
 
+  // Wait bounds
   root_wait_bound :
   assert property (root_wait_q < wait_bound(STG_ROOT_ACC));
   res_wait_bound :
