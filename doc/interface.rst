@@ -26,8 +26,16 @@ Rated ACL rules per tuple      256          1,024
 Rated IPv6 host routes         4,096        65,536
 Trie node words                32,768       524,288
 Result slots                   32,768       524,288
+Result words                   8,192        131,072
+Host buckets per way           1,024        16,384
+ACL buckets per bank           128          512
 Lookup latency (clocks)        37           37
 =============================  ===========  ===========
+
+A result word holds four result slots. The IPv6 host routes are kept in two
+ways of buckets with four entries each, and every ACL tuple in two banks of
+buckets with two entries each, so both tables have twice their rated size in
+entries.
 
 The trie node words are split over the 16 levels. Level L holds the nodes that
 cover prefix lengths 4L+1 to 4L+4, and after reset ``FREE_WORDS[L]`` reads the
@@ -58,50 +66,70 @@ Ports
 -----
 
 All ports are synchronous to ``clk``. Multi-bit fields are little-endian
-(bit 0 is the least significant).
+(bit 0 is the least significant). The reset column gives the value of an
+output while ``rst_n`` is low. Data outputs carry no meaning while their valid
+is low, and their value in reset is not specified.
 
-===================  =====  ==========  =====================================================
-Port                 Dir    Width       Meaning
-===================  =====  ==========  =====================================================
-``clk``              in     1           Clock
-``rst_n``            in     1           Asynchronous reset, active low
-``cmd_tvalid``       in     1           Command stream (AXI4-Stream)
-``cmd_tready``       out    1
-``cmd_tdata``        in     128
-``cmd_tlast``        in     1           Last beat of a command
-``cpl_tvalid``       out    1           Completion stream (AXI4-Stream)
-``cpl_tready``       in     1
-``cpl_tdata``        out    64
-``cpl_tlast``        out    1           Always 1 with ``cpl_tvalid``
-``axil_*``           both               AXI4-Lite slave, 12-bit address, 32-bit data
-                                        (``aw``, ``w`` with ``wstrb``, ``b``, ``ar``, ``r``
-                                        channels, no ``prot``)
-``req_valid``        in     1           Lookup request
-``req_ready``        out    1
-``req_vrf``          in     12
-``req_fam``          in     1           0 IPv4, 1 IPv6
-``req_dst``          in     128         Destination address (IPv4 in bits [31:0])
-``req_src``          in     128         Source address (IPv4 in bits [31:0])
-``req_sport``        in     16          Source port
-``req_dport``        in     16          Destination port
-``req_proto``        in     8           Protocol
-``req_dscp``         in     6           DSCP
-``req_tag``          in     16          Returned with the result
-``res_valid``        out    1           Lookup result
-``res_ready``        in     1
-``res_tag``          out    16
-``res_route_hit``    out    1           A route prefix matched
-``res_nh``           out    20          Next hop of the longest match, 0 on a miss
-``res_len``          out    8           Matched length (0 to 32, 0 to 64 or 128), 0 on a miss
-``res_acl_hit``      out    1           An ACL rule matched
-``res_rule``         out    16          Rule index of the best rule, 0 on a miss
-``res_action``       out    4           Action of the best rule, default action on a miss
-``res_error``        out    1           The request's VRF was out of range
-===================  =====  ==========  =====================================================
+===================  =====  =====  =====  ==================================================
+Port                 Dir    Width  Reset  Meaning
+===================  =====  =====  =====  ==================================================
+``clk``              in     1             Clock
+``rst_n``            in     1             Asynchronous reset, active low
+``cmd_tvalid``       in     1             Command beat valid
+``cmd_tready``       out    1      0      Command beat accepted
+``cmd_tdata``        in     128           Command beat
+``cmd_tlast``        in     1             Last beat of a command
+``cpl_tvalid``       out    1      0      Completion valid
+``cpl_tready``       in     1             Completion accepted
+``cpl_tdata``        out    64            Completion
+``cpl_tlast``        out    1             Always 1 with ``cpl_tvalid``
+``axil_awvalid``     in     1             Write address valid
+``axil_awready``     out    1      0      Write address accepted
+``axil_awaddr``      in     12            Write byte address
+``axil_wvalid``      in     1             Write data valid
+``axil_wready``      out    1      0      Write data accepted
+``axil_wdata``       in     32            Write data
+``axil_wstrb``       in     4             Write byte strobes
+``axil_bvalid``      out    1      0      Write response valid
+``axil_bready``      in     1             Write response accepted
+``axil_bresp``       out    2             OKAY (0) or SLVERR (2)
+``axil_arvalid``     in     1             Read address valid
+``axil_arready``     out    1      0      Read address accepted
+``axil_araddr``      in     12            Read byte address
+``axil_rvalid``      out    1      0      Read data valid
+``axil_rready``      in     1             Read data accepted
+``axil_rdata``       out    32            Read data
+``axil_rresp``       out    2             Always OKAY (0)
+``req_valid``        in     1             Lookup request valid
+``req_ready``        out    1      0      Lookup request accepted
+``req_vrf``          in     12            VRF
+``req_fam``          in     1             0 IPv4, 1 IPv6
+``req_dst``          in     128           Destination address (IPv4 in bits [31:0])
+``req_src``          in     128           Source address (IPv4 in bits [31:0])
+``req_sport``        in     16            Source port
+``req_dport``        in     16            Destination port
+``req_proto``        in     8             Protocol
+``req_dscp``         in     6             DSCP
+``req_tag``          in     16            Returned with the result
+``res_valid``        out    1      0      Lookup result valid
+``res_ready``        in     1             Lookup result accepted
+``res_tag``          out    16            Tag of the request
+``res_route_hit``    out    1             A route prefix matched
+``res_nh``           out    20            Next hop of the longest match, 0 on a miss
+``res_len``          out    8             Matched length (0 to 32, 0 to 64 or 128), 0 on a
+                                          miss
+``res_acl_hit``      out    1             An ACL rule matched
+``res_rule``         out    16            Rule index of the best rule, 0 on a miss
+``res_action``       out    4             Action of the best rule, default action on a miss
+``res_error``        out    1             The request's VRF was out of range
+===================  =====  =====  =====  ==================================================
 
-The request and result ports follow the valid/ready rules of AXI4-Stream:
-a transfer happens in a clock where both are high, and ``valid`` with its data
-is held until then.
+Every port follows the valid/ready rules of AXI4-Stream or AXI4-Lite. A
+transfer happens in a clock where valid and ready are both high, and valid
+with its data is held until then. The command and completion ports are
+AXI4-Stream, the register port is an AXI4-Lite slave without the ``prot``
+signals, and the lookup request and result ports use the same handshake with
+the fields above as their data.
 
 Lookups
 -------
@@ -186,20 +214,23 @@ Commands
 
 A command is an AXI4-Stream packet of 128-bit beats on the command port. Its
 last beat has ``cmd_tlast`` set. The opcode in beat 0 fixes the number of
-beats.
+beats, and the statuses that each command can complete with are listed beside
+it.
 
-=========  ====================  =====
-Opcode     Command               Beats
-=========  ====================  =====
-``0x01``   route add             2
-``0x02``   route delete          2
-``0x03``   ACL stage add         4
-``0x04``   ACL stage delete      4
-``0x05``   ACL commit            1
-=========  ====================  =====
+=========  ====================  =====  =============================================
+Opcode     Command               Beats  Statuses
+=========  ====================  =====  =============================================
+``0x01``   route add             2      ok, table full, duplicate, invalid
+``0x02``   route delete          2      ok, not found, invalid
+``0x03``   ACL stage add         4      ok, table full, duplicate, invalid
+``0x04``   ACL stage delete      4      ok, not found, invalid
+``0x05``   ACL commit            1      ok, invalid
+=========  ====================  =====  =============================================
 
 Every command carries a 16-bit tag, which is returned in its completion. Bits
-not listed below are reserved, must be written as zero and are ignored.
+not listed below are reserved, must be written as zero and are ignored. A field
+marked for add only is ignored by the delete of the same kind. In every address
+field, an IPv4 address sits in bits [31:0] and bits [127:32] are ignored.
 
 Route commands
 ~~~~~~~~~~~~~~
@@ -213,7 +244,7 @@ Beat        Bits       Field
 0           [40]       family (0 IPv4, 1 IPv6)
 0           [55:48]    prefix length
 0           [83:64]    next hop (route add only)
-1           [127:0]    prefix (IPv4 in bits [31:0])
+1           [127:0]    prefix
 ==========  =========  =======================================================
 
 Address bits beyond the prefix length are ignored, so 10.1.2.3/16 names the
@@ -237,8 +268,8 @@ Beat        Bits       Field
 0           [83:80]    action (stage add only)
 0           [95:88]    protocol
 0           [101:96]   DSCP
-1           [127:0]    source address (IPv4 in bits [31:0])
-2           [127:0]    destination address (IPv4 in bits [31:0])
+1           [127:0]    source address
+2           [127:0]    destination address
 3           [15:0]     source port
 3           [31:16]    destination port
 3           [39:32]    source length
@@ -276,7 +307,10 @@ Beat        Bits       Field
 
 ACL commit makes the staged version the active one in one step and starts the
 next staged version as a copy of it. It completes with ok, or with invalid when
-its packet is malformed.
+its packet is malformed. After the commit has completed, the block brings the
+entries changed since the previous commit up to date in the new staged
+version. ``STATUS`` bit 4 reads 1 while this cleanup runs, and the next ACL
+command waits for it to end.
 
 Argument checks
 ~~~~~~~~~~~~~~~
@@ -286,19 +320,20 @@ invalid when any of these holds:
 
 * the opcode is not in the table above,
 * the packet has fewer beats than its opcode needs (``cmd_tlast`` early), or
-  more (``cmd_tlast`` missing on the last beat; the extra beats up to and
-  including the one with ``cmd_tlast`` are discarded),
+  more (``cmd_tlast`` missing on the last beat, in which case the extra beats up
+  to and including the one with ``cmd_tlast`` are discarded),
 * the VRF is ``NUM_VRF`` or larger (only possible in the small build),
 * a route command has an IPv4 length over 32, or an IPv6 length from 65 to
   127 or over 128,
 * an ACL command names a tuple of ``NUM_TUPLES`` or more (only possible in
-  the small build), a source or
-  destination length over 32 (IPv4) or 128 (IPv6), or a port length over 16,
+  the small build), a source or destination length over 32 (IPv4) or 128
+  (IPv6), or a port length over 16,
 * an ACL stage command's mask differs from the mask of a tuple that holds
   rules.
 
-A malformed packet produces exactly one completion, with the opcode and tag of
-its beat 0. A packet is never split or merged with the next one.
+A malformed packet (a bad opcode or beat count) produces exactly one
+completion, with the opcode and tag of its beat 0. A packet is never split or
+merged with the next one.
 
 Completions
 ~~~~~~~~~~~
@@ -317,22 +352,20 @@ Bits       Field
 =========  ===============================================================
 
 ======  ============  ==========================================================
-Value   Status        Meaning
+Value   Status        Returned when
 ======  ============  ==========================================================
-0       ok            The command took effect
-1       table full    No room for the add; the table is unchanged
-2       not found     The delete named an absent prefix or rule; nothing changed
-3       duplicate     The add named a present prefix or rule; nothing changed
-4       invalid       The command failed the argument checks; nothing changed
+0       ok            The command took effect.
+1       table full    An add found no room. The table is unchanged.
+2       not found     A delete named an absent prefix or rule. Nothing changed.
+3       duplicate     An add named a present prefix or rule. Nothing changed.
+4       invalid       The command failed the argument checks. Nothing changed.
 ======  ============  ==========================================================
 
-Any route add and any ACL stage add can return table full, and then nothing
-has changed. At or below the rated capacity of the build (the table above, with
-the route table of a realistic mix of prefix lengths and with ACL and host keys
-that hash like random keys) table full is not returned. Keys chosen to fall
-into the same few buckets can fill those buckets and their stash at any load,
-and an add that finds no room there returns table full. Route deletes and ACL
-stage deletes never return table full.
+At or below the rated capacity of the build (the table above, with the route
+table of a realistic mix of prefix lengths and with ACL and host keys that hash
+like random keys) table full is not returned. Keys chosen to fall into the same
+few buckets can fill those buckets and their stash at any load, and an add that
+finds no room there returns table full.
 
 Ordering rules
 --------------
@@ -370,59 +403,84 @@ bits [1:0] are ignored, so a transfer to 0x015 reaches ``CONTROL``. Reads of
 any address answer OKAY, and addresses not listed read zero. Writes answer
 OKAY to ``CONTROL`` and SLVERR to every other address, and then change nothing.
 Write and read transactions are handled one at a time. ``wstrb`` bytes that are
-0 leave the byte unchanged. Counters are 32 bits, wrap, and count from reset or
-from the last counter clear. A clear takes effect in the clock after the later
-of the ``CONTROL`` write's address and data transfers. A lookup request or a
-completion transferred in that clock is not counted, and one transferred in any
-later clock is. The ``CPL_*`` counters and ``LAST_ERROR`` change when a completion is
-transferred on the completion port, and ``MALFORMED`` a clock or more after the
-bad packet's last beat. ``LAST_ERROR`` is cleared only by reset.
+0 leave the byte unchanged. The reset column gives the value read once
+initialization has ended (see "Reset and initialization").
 
-=========  =================  =====  ===========================================
-Address    Name               Type   Contents
-=========  =================  =====  ===========================================
-``0x000``  ``ID``             RO     ``0x42524C4D``
-``0x004``  ``VERSION``        RO     ``0x00010000``
-``0x008``  ``BUILD0``         RO     [15:0] ``NUM_VRF``, [23:16] ``NUM_TUPLES``,
-                                     [24] large build
-``0x00C``  ``BUILD1``         RO     [7:0] lookup latency, [15:8] log2 of host
-                                     buckets per way, [23:16] log2 of ACL
-                                     buckets per bank, [31:24] log2 of result
-                                     words
-``0x010``  ``STATUS``         RO     [0] initialization done, [1] route engine
-                                     busy (a command, or freed arrays still
-                                     waiting to return to the free lists),
-                                     [2] ACL engine busy, [3] active ACL
-                                     version, [4] ACL cleanup running
-``0x014``  ``CONTROL``        RW     [3:0] ACL default action (reset 0),
-                                     [8] write 1 to clear every counter (reads 0),
-                                     other bits read 0
-``0x020``  ``LOOKUPS``        RO     Lookup requests accepted
-``0x024``  ``WALKS``          RO     Trie walks issued by the route engine
-``0x028``  ``BUBBLES``        RO     Intake slots forced idle for updates
-``0x02C``  ``MALFORMED``      RO     Packets with a bad opcode or beat count
-``0x030``  ``CPL_OK``         RO     Completions with status ok
-``0x034``  ``CPL_FULL``       RO     Completions with status table full
-``0x038``  ``CPL_NOTFOUND``   RO     Completions with status not found
-``0x03C``  ``CPL_DUPLICATE``  RO     Completions with status duplicate
-``0x040``  ``CPL_INVALID``    RO     Completions with status invalid
-``0x050``  ``ROUTES_V4``      RO     IPv4 prefixes in the table
-``0x054``  ``ROUTES_V6``      RO     IPv6 prefixes of length 0 to 64
-``0x058``  ``HOST_ROUTES``    RO     IPv6 host routes
-``0x05C``  ``ACL_V0``         RO     ACL rules live in version 0
-``0x060``  ``ACL_V1``         RO     ACL rules live in version 1
-``0x064``  ``LAST_ERROR``     RO     Last completion with a status other than
-                                     ok: [15:0] tag, [23:16] opcode,
-                                     [27:24] status
-``0x100``  ``FREE_WORDS[n]``  RO     Free words of node bank n at
-                                     ``0x100 + 4n`` (n = 0 to 15), free slots of
-                                     the result bank at ``0x140``, described
-                                     below
-``0x180``  ``LARGEST_CLASS``  RO     Longest run of free granules in any one
-           ``[n]``                   page of bank n that adds can use (0 to
-                                     32), at ``0x180 + 4n`` with the same n as
-                                     ``FREE_WORDS``
-=========  =================  =====  ===========================================
+=========  =====================  ====  ============  =====================================
+Address    Name                   Type  Reset         Contents
+=========  =====================  ====  ============  =====================================
+``0x000``  ``ID``                 RO    0x42524C4D    Block identification
+``0x004``  ``VERSION``            RO    0x00010000    Version of the block
+``0x008``  ``BUILD0``             RO    build         Build parameters, below
+``0x00C``  ``BUILD1``             RO    build         Build parameters, below
+``0x010``  ``STATUS``             RO    0x00000001    Initialization and engine state, below
+``0x014``  ``CONTROL``            RW    0x00000000    Default action and counter clear, below
+``0x020``  ``LOOKUPS``            RO    0             Lookup requests accepted
+``0x024``  ``WALKS``              RO    0             Trie walks issued by the route engine
+``0x028``  ``BUBBLES``            RO    0             Intake slots forced idle for updates
+``0x02C``  ``MALFORMED``          RO    0             Packets with a bad opcode or beat count
+``0x030``  ``CPL_OK``             RO    0             Completions with status ok
+``0x034``  ``CPL_FULL``           RO    0             Completions with status table full
+``0x038``  ``CPL_NOTFOUND``       RO    0             Completions with status not found
+``0x03C``  ``CPL_DUPLICATE``      RO    0             Completions with status duplicate
+``0x040``  ``CPL_INVALID``        RO    0             Completions with status invalid
+``0x050``  ``ROUTES_V4``          RO    0             IPv4 prefixes in the table
+``0x054``  ``ROUTES_V6``          RO    0             IPv6 prefixes of length 0 to 64
+``0x058``  ``HOST_ROUTES``        RO    0             IPv6 host routes
+``0x05C``  ``ACL_V0``             RO    0             ACL rules live in version 0
+``0x060``  ``ACL_V1``             RO    0             ACL rules live in version 1
+``0x064``  ``LAST_ERROR``         RO    0             Last completion with a status other
+                                                      than ok, below
+``0x100``  ``FREE_WORDS[n]``      RO    bank depth    Free granules of bank n, at
+                                                      ``0x100 + 4n``
+``0x180``  ``LARGEST_CLASS[n]``   RO    32            Longest usable free run in bank n, at
+                                                      ``0x180 + 4n``
+=========  =====================  ====  ============  =====================================
+
+The banks of ``FREE_WORDS`` and ``LARGEST_CLASS`` are the node banks of levels
+0 to 15 (n = 0 to 15, depths in the level table) and the result bank (n = 16,
+at ``0x140`` and ``0x1C0``, depth the result slots of the build).
+
+==========  =======  ===================================================
+Register    Field    Meaning
+==========  =======  ===================================================
+BUILD0      [15:0]   ``NUM_VRF``
+BUILD0      [23:16]  ``NUM_TUPLES``
+BUILD0      [24]     1 in the large build
+BUILD1      [7:0]    Lookup latency in clocks
+BUILD1      [15:8]   log2 of the host buckets per way
+BUILD1      [23:16]  log2 of the ACL buckets per bank
+BUILD1      [31:24]  log2 of the result words
+STATUS      [0]      Initialization done
+STATUS      [1]      Route engine busy, with a command or with freed arrays
+                     still waiting to return to the free lists
+STATUS      [2]      ACL engine busy
+STATUS      [3]      Active ACL version
+STATUS      [4]      ACL cleanup running
+CONTROL     [3:0]    ACL default action
+CONTROL     [8]      Write 1 to clear every counter, reads 0
+LAST_ERROR  [15:0]   Tag
+LAST_ERROR  [23:16]  Opcode
+LAST_ERROR  [27:24]  Status
+==========  =======  ===================================================
+
+Bits that are not listed read 0. The ``LAST_ERROR`` fields are laid out like
+the low bits of a completion.
+
+Counters
+~~~~~~~~
+
+The registers from ``LOOKUPS`` to ``CPL_INVALID`` are the counters. They are 32
+bits wide, wrap, and count from reset or from the last counter clear. A clear
+takes effect in the clock after the later of the ``CONTROL`` write's address
+and data transfers. A lookup request or a completion transferred in that clock
+is not counted, and one transferred in any later clock is. The ``CPL_*``
+counters and ``LAST_ERROR`` change when a completion is transferred on the
+completion port, and ``MALFORMED`` a clock or more after the bad packet's last
+beat. A counter clear leaves ``LAST_ERROR`` alone, and only reset clears it.
+
+Occupancy
+~~~~~~~~~
 
 Every bank is cut into pages of 32 granules (node words, or result slots), and
 an array never crosses a page. A route add that creates or grows a node needs
@@ -438,16 +496,16 @@ falls when a command takes an array and rises when a command frees one.
 
 ``LARGEST_CLASS`` is the longest run of free granules in any one page of the
 bank that an add could use now. It leaves out the delete reserve and arrays
-still waiting out the lookup latency, and reads 32 while any page of the bank
-is wholly free. An add that needs an array of n granules in a bank finds room
-there exactly when that bank's ``LARGEST_CLASS`` is at least n, once
+still waiting out the lookup latency, and reads the page size while any page
+of the bank is wholly free. An add that needs an array of n granules in a bank
+finds room there exactly when that bank's ``LARGEST_CLASS`` is at least n, once
 ``STATUS`` bit 1 reads 0.
 
-Freed neighbours in a page merge, so a bank that is emptied returns to
-``LARGEST_CLASS`` 32. Free space can still be scattered, though. After every
-other array of a page has been freed, for example, the page holds many free
-granules and no run longer than the arrays that left. To tell a fragmented
-bank from a full one, software compares the two registers:
+Freed neighbours in a page merge, so a bank that is emptied returns to a
+``LARGEST_CLASS`` of a whole page. Free space can still be scattered, though.
+After every other array of a page has been freed, for example, the page holds
+many free granules and no run longer than the arrays that left. To tell a
+fragmented bank from a full one, software compares the two registers:
 
 ==================  =====================  =====================================
 Result bank         Result bank            Reading
@@ -475,12 +533,13 @@ Reset and initialization
 While ``rst_n`` is low, every valid and ready output is low, and lookups,
 commands and completions in flight are discarded. A transfer in progress on
 any port when reset is asserted is lost. Reset clears the route table and the
-ACL, the counters, the ``CONTROL`` register and the active ACL version.
+ACL, the counters, ``LAST_ERROR``, the ``CONTROL`` register and the active ACL
+version, and every register then reads its reset value.
 
 After ``rst_n`` rises, the block spends a few clocks in its reset synchronizer
-and then clears its tables, which takes about one clock per host bucket
-(1,024 clocks in the small build, 16,384 in the large). During this time
-``req_ready`` and ``cmd_tready`` are low. The AXI4-Lite port accepts transfers
-from the third clock after ``rst_n`` rises, so a transfer presented in the
-first clock after reset is accepted a few clocks later and completes normally. ``STATUS`` bit 0 shows when initialization is done. From the clock
-``STATUS`` bit 0 reads 1, commands and lookups are accepted.
+and then clears its tables, which takes about one clock per host bucket of a
+way. During this time ``req_ready`` and ``cmd_tready`` are low and ``STATUS``
+bit 0 reads 0. The AXI4-Lite port accepts transfers from the third clock after
+``rst_n`` rises, so a transfer presented in the first clock after reset is
+accepted a few clocks later and completes normally. From the clock ``STATUS``
+bit 0 reads 1, commands and lookups are accepted.

@@ -32,6 +32,9 @@
 #define BRL_FREE_WORDS_RESULT 16u
 /* LARGEST_CLASS reads 0 to this, the granules of one page */
 #define BRL_PAGE_GRANULES     32u
+/* Delete reserve counted in FREE_WORDS, per node bank and in the result bank */
+#define BRL_NODE_RESERVE_WORDS    120u
+#define BRL_RESULT_RESERVE_SLOTS  435u
 
 /* Completion counter of a status, e.g. BRL_REG_CPL(BRL_STATUS_DUPLICATE) */
 #define BRL_REG_CPL(status)   (BRL_REG_CPL_OK + 4u * (uint32_t)(status))
