@@ -530,6 +530,7 @@ module brl_tests;
   `include "brl_tests_race.svh"
   `include "brl_tests_race2.svh"
   `include "brl_tests_hazard.svh"
+  `include "brl_tests_regs.svh"
 
   endclass
 
@@ -641,6 +642,12 @@ module brl_tests;
   `BRL_TEST(hazard_route_copy)
   `BRL_TEST(hazard_host_moves)
   `BRL_TEST(hazard_acl_moves)
+  `BRL_TEST(regs_unaligned)
+  `BRL_TEST(regs_status_busy)
+  `BRL_TEST(regs_reset_values)
+  `BRL_TEST(regs_counter_scope)
+  `BRL_TEST(regs_cmd_reserved)
+  `BRL_TEST(regs_acl_counts)
 
 `undef BRL_TEST
 
