@@ -410,7 +410,7 @@ initialization has ended (see "Reset and initialization").
 Address    Name                   Type  Reset         Contents
 =========  =====================  ====  ============  =====================================
 ``0x000``  ``ID``                 RO    0x42524C4D    Block identification
-``0x004``  ``VERSION``            RO    0x00010000    Version of the block
+``0x004``  ``VERSION``            RO    0x00010000    Release of the block, below
 ``0x008``  ``BUILD0``             RO    build         Build parameters, below
 ``0x00C``  ``BUILD1``             RO    build         Build parameters, below
 ``0x010``  ``STATUS``             RO    0x00000001    Initialization and engine state, below
@@ -444,6 +444,8 @@ at ``0x140`` and ``0x1C0``, depth the result slots of the build).
 ==========  =======  ===================================================
 Register    Field    Meaning
 ==========  =======  ===================================================
+VERSION     [31:16]  Major release
+VERSION     [15:0]   Minor release
 BUILD0      [15:0]   ``NUM_VRF``
 BUILD0      [23:16]  ``NUM_TUPLES``
 BUILD0      [24]     1 in the large build
