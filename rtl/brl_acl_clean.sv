@@ -6,9 +6,9 @@
 module brl_acl_clean
   import brl_pkg::*;
 #(
-    parameter  int LIST_DEPTH  = 2048,
-    localparam int TUPLE_IDX_W = NUM_TUPLES > 1 ? $clog2(NUM_TUPLES) : 1,
-    localparam int FREED_W     = $clog2(ACL_ENTRIES + 1)
+    parameter  int LIST_DEPTH    = 2048,
+    localparam int TUPLE_INDEX_W = NUM_TUPLES > 1 ? $clog2(NUM_TUPLES) : 1,
+    localparam int FREED_W       = $clog2(ACL_ENTRIES + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,32 +16,32 @@ module brl_acl_clean
     input logic upd_clean_start,
     input logic upd_clean_version,
 
-    input logic                   upd_clean_record_valid,
-    input logic                   upd_clean_record_way,
-    input logic [TUPLE_IDX_W-1:0] upd_clean_record_tuple,
-    input logic [     ACL_AW-1:0] upd_clean_record_addr,
+    input logic                     upd_clean_record_valid,
+    input logic                     upd_clean_record_way,
+    input logic [TUPLE_INDEX_W-1:0] upd_clean_record_tuple,
+    input logic [       ACL_AW-1:0] upd_clean_record_addr,
 
-    output logic                          clean_upd_issue,
-    output logic                          clean_upd_issue_write,
-    output logic                          clean_upd_issue_way,
-    output logic        [TUPLE_IDX_W-1:0] clean_upd_issue_tuple,
-    output logic        [     ACL_AW-1:0] clean_upd_issue_addr,
-    input  logic        [            1:0] upd_clean_grant,
-    input  logic        [            1:0] upd_clean_land,
-    input  acl_bucket_t [            1:0] upd_clean_bucket,
+    output logic                            clean_upd_issue,
+    output logic                            clean_upd_issue_write,
+    output logic                            clean_upd_issue_way,
+    output logic        [TUPLE_INDEX_W-1:0] clean_upd_issue_tuple,
+    output logic        [       ACL_AW-1:0] clean_upd_issue_addr,
+    input  logic        [              1:0] upd_clean_grant,
+    input  logic        [              1:0] upd_clean_land,
+    input  acl_bucket_t [              1:0] upd_clean_bucket,
 
-    output logic                   clean_upd_stash,
-    output logic                   clean_upd_free_valid,
-    output logic [TUPLE_IDX_W-1:0] clean_upd_free_tuple,
-    output logic [    FREED_W-1:0] clean_upd_free_count,
-    output logic                   clean_upd_finish,
-    output logic                   clean_upd_busy
+    output logic                     clean_upd_stash,
+    output logic                     clean_upd_free_valid,
+    output logic [TUPLE_INDEX_W-1:0] clean_upd_free_tuple,
+    output logic [      FREED_W-1:0] clean_upd_free_count,
+    output logic                     clean_upd_finish,
+    output logic                     clean_upd_busy
 );
 
   localparam int LIST_AW = $clog2(LIST_DEPTH);
   localparam int LIST_COUNT_W = LIST_AW + 1;
   localparam int DRAIN_W = $clog2(ACL_DRAIN_CLOCKS + 3);
-  localparam int SWEEP_W = TUPLE_IDX_W + ACL_AW + 1;
+  localparam int SWEEP_W = TUPLE_INDEX_W + ACL_AW + 1;
 
   // We wait two clocks beyond the probe drain time before any write, because
   // the last lookup of the old version enters cycle 0 in the clock after the
@@ -59,9 +59,9 @@ module brl_acl_clean
   } clean_state_e;
 
   typedef struct packed {
-    logic                   way;
-    logic [TUPLE_IDX_W-1:0] tuple;
-    logic [ACL_AW-1:0]      addr;
+    logic                     way;
+    logic [TUPLE_INDEX_W-1:0] tuple;
+    logic [ACL_AW-1:0]        addr;
   } bucket_ref_t;
 
   clean_state_e                    state_q;
@@ -84,19 +84,19 @@ module brl_acl_clean
   bucket_ref_t                     list_rdata;
   bucket_ref_t                     sweep_ref;
   logic                            sweep_last;
-  logic         [   TUPLE_IDX_W:0] first_tuple;
-  logic         [   TUPLE_IDX_W:0] following_tuple;
+  logic         [ TUPLE_INDEX_W:0] first_tuple;
+  logic         [ TUPLE_INDEX_W:0] following_tuple;
   acl_bucket_t                     bucket;
   logic                            changed;
   logic         [     FREED_W-1:0] freed;
 
-  function automatic logic [TUPLE_IDX_W:0] next_touched(input logic [NUM_TUPLES-1:0] touched,
-                                                        input int after);
-    logic [TUPLE_IDX_W:0] found;
+  function automatic logic [TUPLE_INDEX_W:0] next_touched(input logic [NUM_TUPLES-1:0] touched,
+                                                          input int after);
+    logic [TUPLE_INDEX_W:0] found;
     found = '0;
     for (int tuple = NUM_TUPLES - 1; tuple >= 0; tuple--) begin
       if (tuple > after && touched[tuple]) begin
-        found = {1'b1, TUPLE_IDX_W'(tuple)};
+        found = {1'b1, TUPLE_INDEX_W'(tuple)};
       end
     end
     return found;
@@ -151,10 +151,10 @@ module brl_acl_clean
 
   // Overflow sweep, ways first
   assign first_tuple = next_touched(touched_q, -1);
-  assign following_tuple = next_touched(touched_q, int'(sweep_q[SWEEP_W-1-:TUPLE_IDX_W]));
+  assign following_tuple = next_touched(touched_q, int'(sweep_q[SWEEP_W-1-:TUPLE_INDEX_W]));
   assign sweep_ref = '{
           way: sweep_q[0],
-          tuple: sweep_q[SWEEP_W-1-:TUPLE_IDX_W],
+          tuple: sweep_q[SWEEP_W-1-:TUPLE_INDEX_W],
           addr: sweep_q[ACL_AW:1]
       };
   assign sweep_last = sweep_q[ACL_AW:0] == '1;
@@ -237,8 +237,8 @@ module brl_acl_clean
         CLEAN_STASH: begin
           state_q     <= CLEAN_NEXT;
           index_q     <= '0;
-          sweep_q     <= {first_tuple[TUPLE_IDX_W-1:0], (ACL_AW + 1)'(0)};
-          sweep_end_q <= !first_tuple[TUPLE_IDX_W];
+          sweep_q     <= {first_tuple[TUPLE_INDEX_W-1:0], (ACL_AW + 1)'(0)};
+          sweep_end_q <= !first_tuple[TUPLE_INDEX_W];
         end
         CLEAN_NEXT: begin
           if (clean_upd_finish) begin
@@ -248,8 +248,8 @@ module brl_acl_clean
             current_q <= sweep_ref;
             sweep_q   <= sweep_q + 1'b1;
             if (sweep_last) begin
-              sweep_q     <= {following_tuple[TUPLE_IDX_W-1:0], (ACL_AW + 1)'(0)};
-              sweep_end_q <= !following_tuple[TUPLE_IDX_W];
+              sweep_q     <= {following_tuple[TUPLE_INDEX_W-1:0], (ACL_AW + 1)'(0)};
+              sweep_end_q <= !following_tuple[TUPLE_INDEX_W];
             end
           end else begin
             state_q <= CLEAN_FETCH;

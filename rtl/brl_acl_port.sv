@@ -5,7 +5,7 @@
 module brl_acl_port
   import brl_pkg::*;
 #(
-    localparam int TUPLE_IDX_W = NUM_TUPLES > 1 ? $clog2(NUM_TUPLES) : 1
+    localparam int TUPLE_INDEX_W = NUM_TUPLES > 1 ? $clog2(NUM_TUPLES) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -13,10 +13,10 @@ module brl_acl_port
     input logic              upd_port_init_load,
     input logic [ACL_AW-1:0] upd_port_init_addr,
 
-    input logic [1:0]                  upd_port_issue,
-    input logic [1:0]                  upd_port_issue_write,
-    input logic [1:0][     ACL_AW-1:0] upd_port_issue_addr,
-    input logic [1:0][TUPLE_IDX_W-1:0] upd_port_issue_tuple,
+    input logic [1:0]                    upd_port_issue,
+    input logic [1:0]                    upd_port_issue_write,
+    input logic [1:0][       ACL_AW-1:0] upd_port_issue_addr,
+    input logic [1:0][TUPLE_INDEX_W-1:0] upd_port_issue_tuple,
 
     input logic       upd_port_version,
     input logic       upd_port_clean,
@@ -27,13 +27,13 @@ module brl_acl_port
     input logic       upd_port_source_slot,
     input acl_entry_t upd_port_new_entry,
 
-    output logic        [1:0]                  port_upd_grant,
-    output logic                               port_upd_all_granted,
-    output logic        [1:0]                  port_upd_land,
-    output logic        [1:0]                  port_upd_write,
-    output logic        [1:0][     ACL_AW-1:0] port_upd_addr,
-    output logic        [1:0][TUPLE_IDX_W-1:0] port_upd_tuple,
-    output acl_bucket_t [1:0]                  port_upd_bucket,
+    output logic        [1:0]                    port_upd_grant,
+    output logic                                 port_upd_all_granted,
+    output logic        [1:0]                    port_upd_land,
+    output logic        [1:0]                    port_upd_write,
+    output logic        [1:0][       ACL_AW-1:0] port_upd_addr,
+    output logic        [1:0][TUPLE_INDEX_W-1:0] port_upd_tuple,
+    output acl_bucket_t [1:0]                    port_upd_bucket,
 
     output logic        [NUM_TUPLES-1:0][1:0] aclupd_arb_valid,
     output acl_acc_t    [           1:0]      aclupd_arb_acc,
@@ -43,18 +43,18 @@ module brl_acl_port
 
   localparam int ENTRY_W = $bits(acl_entry_t);
 
-  logic        [NUM_TUPLES-1:0][            1:0] valid_q;
-  logic        [           1:0]                  write_q;
-  logic        [           1:0][     ACL_AW-1:0] addr_q;
-  logic        [           1:0][TUPLE_IDX_W-1:0] tuple_q;
-  logic        [           1:0][ NUM_TUPLES-1:0] onehot_q;
-  logic        [           1:0]                  return_q;
-  logic        [           1:0]                  land_q;
-  acl_bucket_t [           1:0]                  bucket_q;
-  acl_bucket_t [           1:0]                  rdata;
-  acl_bucket_t [           1:0]                  wdata;
-  logic        [           1:0]                  grant;
-  logic        [           1:0]                  inactive_live;
+  logic        [NUM_TUPLES-1:0][              1:0] valid_q;
+  logic        [           1:0]                    write_q;
+  logic        [           1:0][       ACL_AW-1:0] addr_q;
+  logic        [           1:0][TUPLE_INDEX_W-1:0] tuple_q;
+  logic        [           1:0][   NUM_TUPLES-1:0] onehot_q;
+  logic        [           1:0]                    return_q;
+  logic        [           1:0]                    land_q;
+  acl_bucket_t [           1:0]                    bucket_q;
+  acl_bucket_t [           1:0]                    rdata;
+  acl_bucket_t [           1:0]                    wdata;
+  logic        [           1:0]                    grant;
+  logic        [           1:0]                    inactive_live;
 
   assign aclupd_arb_valid = valid_q;
   assign port_upd_grant   = grant;
@@ -108,7 +108,7 @@ module brl_acl_port
           if (upd_port_init_load) begin
             valid_q[tuple][way] <= 1'b1;
           end else if (upd_port_issue[way]) begin
-            valid_q[tuple][way] <= TUPLE_IDX_W'(tuple) == upd_port_issue_tuple[way];
+            valid_q[tuple][way] <= TUPLE_INDEX_W'(tuple) == upd_port_issue_tuple[way];
           end else if (arb_aclupd_grant[tuple][way]) begin
             valid_q[tuple][way] <= 1'b0;
           end

@@ -5,15 +5,15 @@
 module brl_acl_stash
   import brl_pkg::*;
 #(
-    localparam int TUPLE_IDX_W   = NUM_TUPLES > 1 ? $clog2(NUM_TUPLES) : 1,
+    localparam int TUPLE_INDEX_W = NUM_TUPLES > 1 ? $clog2(NUM_TUPLES) : 1,
     localparam int STASH_FREED_W = $clog2(STASH_ENTRIES + 1)
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic                       upd_stash_version,
-    input logic     [TUPLE_IDX_W-1:0] upd_stash_tuple,
-    input acl_key_t                   upd_stash_key,
+    input logic                         upd_stash_version,
+    input logic     [TUPLE_INDEX_W-1:0] upd_stash_tuple,
+    input acl_key_t                     upd_stash_key,
 
     output logic stash_upd_match,
     output logic stash_upd_free,
@@ -69,7 +69,7 @@ module brl_acl_stash
     head_key  = '0;
     for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
       logic chosen;
-      chosen = TUPLE_IDX_W'(tuple) == upd_stash_tuple;
+      chosen = TUPLE_INDEX_W'(tuple) == upd_stash_tuple;
       head_live |= live_q[tuple][HEAD] & {2{chosen}};
       head_key |= body_q[tuple][HEAD].key & {$bits(acl_key_t) {chosen}};
     end
@@ -106,7 +106,7 @@ module brl_acl_stash
           if (upd_stash_clean) begin
             live[!upd_stash_version] = live[upd_stash_version];
           end
-          if (entry == TAIL && TUPLE_IDX_W'(tuple) == upd_stash_tuple) begin
+          if (entry == TAIL && TUPLE_INDEX_W'(tuple) == upd_stash_tuple) begin
             if (upd_stash_add) begin
               live = inactive_live;
             end else if (upd_stash_delete) begin
@@ -127,7 +127,7 @@ module brl_acl_stash
       for (int entry = 0; entry < TAIL; entry++) begin
         body_q[tuple][entry] <= body_q[tuple][entry+1];
       end
-      if (upd_stash_add && TUPLE_IDX_W'(tuple) == upd_stash_tuple) begin
+      if (upd_stash_add && TUPLE_INDEX_W'(tuple) == upd_stash_tuple) begin
         body_q[tuple][TAIL] <= '{
             key: upd_stash_key,
             prio: upd_stash_prio,

@@ -34,7 +34,7 @@ module brl_acl_upd
     output acl_stats_t aclupd_cmd_stats
 );
 
-  localparam int TUPLE_IDX_W = NUM_TUPLES > 1 ? $clog2(NUM_TUPLES) : 1;
+  localparam int TUPLE_INDEX_W = NUM_TUPLES > 1 ? $clog2(NUM_TUPLES) : 1;
   localparam int PATH_NODES = MOVE_BOUND + 1;
   localparam int NODE_W = $clog2(PATH_NODES);
   localparam int SCAN_W = $clog2(STASH_ENTRIES + 1);
@@ -52,8 +52,8 @@ module brl_acl_upd
     ST_WRITE,
     ST_CHOOSE,
     ST_SEARCH,
-    ST_EXEC_READ,
-    ST_EXEC_WRITE,
+    ST_MOVE_READ,
+    ST_MOVE_WRITE,
     ST_STASH
   } state_e;
 
@@ -62,120 +62,120 @@ module brl_acl_upd
   end
 
   // Control state
-  state_e                                           state_q;
-  logic                                             done_valid_q;
-  status_e                                          done_status_q;
-  logic                                             version_q;
-  logic                                             init_first_q;
-  logic                                             init_done_q;
-  logic        [     ACL_AW-1:0]                    init_addr_q;
-  logic        [           15:0]                    lfsr_q;
-  logic        [            1:0]                    landed_q;
-  logic        [            1:0]                    wanted_q;
-  logic                                             write_way_q;
-  logic                                             write_slot_q;
-  logic                                             write_frees_q;
-  logic                                             source_new_q;
-  logic                                             source_slot_q;
+  state_e                                             state_q;
+  logic                                               done_valid_q;
+  status_e                                            done_status_q;
+  logic                                               version_q;
+  logic                                               init_first_q;
+  logic                                               init_done_q;
+  logic        [       ACL_AW-1:0]                    init_addr_q;
+  logic        [             15:0]                    lfsr_q;
+  logic        [              1:0]                    landed_q;
+  logic        [              1:0]                    wanted_q;
+  logic                                               write_way_q;
+  logic                                               write_slot_q;
+  logic                                               write_frees_q;
+  logic                                               source_new_q;
+  logic                                               source_slot_q;
 
   // Tuple masks and counts
-  acl_mask_t   [ NUM_TUPLES-1:0]                    mask_q;
-  logic        [ NUM_TUPLES-1:0][ENTRY_COUNT_W-1:0] entry_count_q;
-  logic        [            1:0][      COUNT_W-1:0] version_count_q;
+  acl_mask_t   [   NUM_TUPLES-1:0]                    mask_q;
+  logic        [   NUM_TUPLES-1:0][ENTRY_COUNT_W-1:0] entry_count_q;
+  logic        [              1:0][      COUNT_W-1:0] version_count_q;
 
   // Command under way
-  acl_cmd_t                                         cmd_q;
-  logic        [TUPLE_IDX_W-1:0]                    tuple;
-  acl_entry_t                                       new_entry;
-  logic        [            1:0]                    inactive_live;
-  logic                                             tuple_empty;
-  logic                                             mask_equal;
-  logic                                             stash_match;
-  logic                                             stash_free;
-  logic                                             stash_active;
-  logic                                             stash_found_q;
-  logic                                             stash_room_q;
-  logic        [     SCAN_W-1:0]                    scan_step_q;
-  logic                                             scan_done;
+  acl_cmd_t                                           cmd_q;
+  logic        [TUPLE_INDEX_W-1:0]                    tuple;
+  acl_entry_t                                         new_entry;
+  logic        [              1:0]                    inactive_live;
+  logic                                               tuple_empty;
+  logic                                               mask_equal;
+  logic                                               stash_match;
+  logic                                               stash_free;
+  logic                                               stash_active;
+  logic                                               stash_found_q;
+  logic                                               stash_room_q;
+  logic        [       SCAN_W-1:0]                    scan_step_q;
+  logic                                               scan_done;
 
   // Cuckoo path
-  logic        [     NODE_W-1:0]                    path_len_q;
-  logic                                             start_way_q;
-  logic                                             node_way_q;
-  logic                                             victim_slot_q;
-  logic                                             retry_q;
-  logic        [     ACL_AW-1:0]                    other_addr_q;
-  logic        [ PATH_NODES-1:0][       ACL_AW-1:0] path_addr_q;
-  logic        [ PATH_NODES-1:0]                    path_slot_q;
-  logic        [     NODE_W-1:0]                    exec_index_q;
+  logic        [       NODE_W-1:0]                    path_len_q;
+  logic                                               start_way_q;
+  logic                                               node_way_q;
+  logic                                               victim_slot_q;
+  logic                                               retry_q;
+  logic        [       ACL_AW-1:0]                    other_addr_q;
+  logic        [   PATH_NODES-1:0][       ACL_AW-1:0] path_addr_q;
+  logic        [   PATH_NODES-1:0]                    path_slot_q;
+  logic        [       NODE_W-1:0]                    move_node_q;
 
   // Way ports
-  logic        [            1:0]                    port_write;
-  logic        [            1:0][       ACL_AW-1:0] port_addr;
-  logic        [            1:0][  TUPLE_IDX_W-1:0] port_tuple;
-  logic                                             replacing;
-  logic                                             deleting;
-  logic        [            1:0]                    port_land;
-  acl_bucket_t [            1:0]                    port_bucket;
-  logic        [            1:0]                    port_grant;
-  logic        [            1:0]                    port_issue;
-  logic        [            1:0]                    port_issue_write;
-  logic        [            1:0][       ACL_AW-1:0] port_issue_addr;
-  logic        [            1:0][  TUPLE_IDX_W-1:0] port_issue_tuple;
-  logic        [            1:0]                    cmd_issue;
-  logic        [            1:0]                    cmd_issue_write;
-  logic        [            1:0][       ACL_AW-1:0] cmd_issue_addr;
-  logic                                             init_load;
-  logic                                             init_all_granted;
-  logic        [     ACL_AW-1:0]                    init_next_addr;
-  logic        [            1:0]                    landed;
+  logic        [              1:0]                    port_write;
+  logic        [              1:0][       ACL_AW-1:0] port_addr;
+  logic        [              1:0][TUPLE_INDEX_W-1:0] port_tuple;
+  logic                                               replacing;
+  logic                                               deleting;
+  logic        [              1:0]                    port_land;
+  acl_bucket_t [              1:0]                    port_bucket;
+  logic        [              1:0]                    port_grant;
+  logic        [              1:0]                    port_issue;
+  logic        [              1:0]                    port_issue_write;
+  logic        [              1:0][       ACL_AW-1:0] port_issue_addr;
+  logic        [              1:0][TUPLE_INDEX_W-1:0] port_issue_tuple;
+  logic        [              1:0]                    cmd_issue;
+  logic        [              1:0]                    cmd_issue_write;
+  logic        [              1:0][       ACL_AW-1:0] cmd_issue_addr;
+  logic                                               init_load;
+  logic                                               init_all_granted;
+  logic        [       ACL_AW-1:0]                    init_next_addr;
+  logic        [              1:0]                    landed;
 
   // Hash units, one per way
-  acl_key_t    [            1:0]                    hash_key;
-  logic        [            1:0][       ACL_AW-1:0] hash_addr;
+  acl_key_t    [              1:0]                    hash_key;
+  logic        [              1:0][       ACL_AW-1:0] hash_addr;
 
   // Command decisions
-  logic                                             cmd_accept;
-  logic                                             finish;
-  status_e                                          finish_status;
-  logic                                             entry_added;
-  logic                                             entry_deleted;
-  logic                                             entry_freed;
-  logic                                             stash_add;
-  logic                                             stash_delete;
-  logic        [            1:0][  ACL_ENTRIES-1:0] entry_match;
-  logic        [            1:0][  ACL_ENTRIES-1:0] entry_free;
-  logic                                             place_way;
-  logic                                             place_slot;
-  logic                                             delete_way;
-  logic                                             delete_slot;
-  logic                                             start_way;
-  logic                                             next_way;
-  logic        [     ACL_AW-1:0]                    next_addr;
-  logic                                             next_visited;
-  logic                                             search_free;
-  logic                                             search_slot;
-  logic                                             exec_way;
-  logic        [     NODE_W-1:0]                    exec_prior;
-  logic                                             reads_landed;
-  logic                                             search_stash;
+  logic                                               cmd_accept;
+  logic                                               finish;
+  status_e                                            finish_status;
+  logic                                               entry_added;
+  logic                                               entry_deleted;
+  logic                                               entry_freed;
+  logic                                               stash_add;
+  logic                                               stash_delete;
+  logic        [              1:0][  ACL_ENTRIES-1:0] entry_match;
+  logic        [              1:0][  ACL_ENTRIES-1:0] entry_free;
+  logic                                               place_way;
+  logic                                               place_slot;
+  logic                                               delete_way;
+  logic                                               delete_slot;
+  logic                                               start_way;
+  logic                                               next_way;
+  logic        [       ACL_AW-1:0]                    next_addr;
+  logic                                               next_visited;
+  logic                                               search_free;
+  logic                                               search_slot;
+  logic                                               move_way;
+  logic        [       NODE_W-1:0]                    move_source;
+  logic                                               reads_landed;
+  logic                                               search_stash;
 
   // Cleanup wiring
-  logic                                             record_valid;
-  logic                                             record_way;
-  logic                                             clean_issue;
-  logic                                             clean_issue_write;
-  logic                                             clean_issue_way;
-  logic        [TUPLE_IDX_W-1:0]                    clean_issue_tuple;
-  logic        [     ACL_AW-1:0]                    clean_issue_addr;
-  logic                                             clean_stash;
-  logic                                             clean_free_valid;
-  logic        [TUPLE_IDX_W-1:0]                    clean_free_tuple;
-  logic        [    FREED_W-1:0]                    clean_free_count;
-  logic                                             clean_finish;
-  logic                                             clean_busy;
-  logic                                             clean_start;
-  logic        [ NUM_TUPLES-1:0][STASH_FREED_W-1:0] stash_freed;
+  logic                                               record_valid;
+  logic                                               record_way;
+  logic                                               clean_issue;
+  logic                                               clean_issue_write;
+  logic                                               clean_issue_way;
+  logic        [TUPLE_INDEX_W-1:0]                    clean_issue_tuple;
+  logic        [       ACL_AW-1:0]                    clean_issue_addr;
+  logic                                               clean_stash;
+  logic                                               clean_free_valid;
+  logic        [TUPLE_INDEX_W-1:0]                    clean_free_tuple;
+  logic        [      FREED_W-1:0]                    clean_free_count;
+  logic                                               clean_finish;
+  logic                                               clean_busy;
+  logic                                               clean_start;
+  logic        [   NUM_TUPLES-1:0][STASH_FREED_W-1:0] stash_freed;
 
   function automatic logic [ACL_ENTRIES-1:0] free_slots(input acl_bucket_t bucket);
     return {bucket[1].live == 2'b00, bucket[0].live == 2'b00};
@@ -193,7 +193,7 @@ module brl_acl_upd
   assign aclupd_cmd_stats = '{entries_v0: version_count_q[0], entries_v1: version_count_q[1]};
 
   assign cmd_accept = cmd_aclupd_valid && aclupd_cmd_ready;
-  assign tuple = cmd_q.tuple[TUPLE_IDX_W-1:0];
+  assign tuple = cmd_q.tuple[TUPLE_INDEX_W-1:0];
   assign inactive_live = version_q ? 2'b01 : 2'b10;
   assign tuple_empty = entry_count_q[tuple] == '0;
   assign mask_equal = mask_q[tuple] == cmd_q.mask;
@@ -223,7 +223,7 @@ module brl_acl_upd
     end
   end
 
-  assign replacing = state_q == ST_WRITE && cmd_q.op == ACL_OP_ADD || state_q == ST_EXEC_WRITE;
+  assign replacing = state_q == ST_WRITE && cmd_q.op == ACL_OP_ADD || state_q == ST_MOVE_WRITE;
   assign deleting  = state_q == ST_WRITE && cmd_q.op == ACL_OP_DEL;
 
   brl_acl_port u_port (
@@ -310,8 +310,8 @@ module brl_acl_upd
   // Node j takes the entry that leaves node j-1, and node 0 takes the new
   // rule. Node j is written only after node j+1 is performed, so the old copy
   // of a moved entry is never cleared before its new copy exists.
-  assign exec_way = start_way_q ^ exec_index_q[0];
-  assign exec_prior = exec_index_q - 1'b1;
+  assign move_way = start_way_q ^ move_node_q[0];
+  assign move_source = move_node_q - 1'b1;
   assign landed = landed_q | port_land;
   assign reads_landed = (landed & wanted_q) == wanted_q;
 
@@ -389,23 +389,23 @@ module brl_acl_upd
           cmd_issue_addr[!node_way_q] = path_addr_q[path_len_q-1'b1];
         end
       end
-      ST_EXEC_READ: begin
+      ST_MOVE_READ: begin
         if (reads_landed) begin
-          cmd_issue[exec_way]       = 1'b1;
-          cmd_issue_write[exec_way] = 1'b1;
+          cmd_issue[move_way]       = 1'b1;
+          cmd_issue_write[move_way] = 1'b1;
         end
       end
-      ST_EXEC_WRITE: begin
-        if (port_grant[exec_way]) begin
-          if (exec_index_q == '0) begin
+      ST_MOVE_WRITE: begin
+        if (port_grant[move_way]) begin
+          if (move_node_q == '0) begin
             finish      = 1'b1;
             entry_added = 1'b1;
           end else begin
-            cmd_issue[!exec_way]      = 1'b1;
-            cmd_issue_addr[!exec_way] = path_addr_q[exec_prior];
-            if (exec_prior != '0) begin
-              cmd_issue[exec_way]      = 1'b1;
-              cmd_issue_addr[exec_way] = path_addr_q[exec_prior-1'b1];
+            cmd_issue[!move_way]      = 1'b1;
+            cmd_issue_addr[!move_way] = path_addr_q[move_source];
+            if (move_source != '0) begin
+              cmd_issue[move_way]      = 1'b1;
+              cmd_issue_addr[move_way] = path_addr_q[move_source-1'b1];
             end
           end
         end
@@ -446,7 +446,7 @@ module brl_acl_upd
       node_way_q    <= 1'b0;
       victim_slot_q <= 1'b0;
       retry_q       <= 1'b0;
-      exec_index_q  <= '0;
+      move_node_q   <= '0;
     end else begin
       if (finish) begin
         done_valid_q  <= 1'b1;
@@ -530,34 +530,34 @@ module brl_acl_upd
             victim_slot_q <= lfsr_q[1];
             retry_q       <= 1'b0;
             if (search_free) begin
-              exec_index_q <= path_len_q;
-              landed_q     <= '0;
-              wanted_q     <= 2'b11;
-              state_q      <= ST_EXEC_READ;
+              move_node_q <= path_len_q;
+              landed_q    <= '0;
+              wanted_q    <= 2'b11;
+              state_q     <= ST_MOVE_READ;
             end else begin
               state_q <= ST_CHOOSE;
             end
           end
         end
-        ST_EXEC_READ: begin
+        ST_MOVE_READ: begin
           if (reads_landed) begin
-            write_way_q  <= exec_way;
-            write_slot_q <= path_slot_q[exec_index_q];
-            source_new_q <= exec_index_q == '0;
-            if (exec_index_q != '0) begin
-              source_slot_q <= path_slot_q[exec_prior];
+            write_way_q  <= move_way;
+            write_slot_q <= path_slot_q[move_node_q];
+            source_new_q <= move_node_q == '0;
+            if (move_node_q != '0) begin
+              source_slot_q <= path_slot_q[move_source];
             end
-            state_q <= ST_EXEC_WRITE;
+            state_q <= ST_MOVE_WRITE;
           end
         end
-        ST_EXEC_WRITE: begin
+        ST_MOVE_WRITE: begin
           if (finish) begin
             state_q <= ST_IDLE;
-          end else if (port_grant[exec_way]) begin
-            exec_index_q <= exec_prior;
-            landed_q     <= '0;
-            wanted_q     <= exec_prior == '0 ? 2'(1) << !exec_way : 2'b11;
-            state_q      <= ST_EXEC_READ;
+          end else if (port_grant[move_way]) begin
+            move_node_q <= move_source;
+            landed_q    <= '0;
+            wanted_q    <= move_source == '0 ? 2'(1) << !move_way : 2'b11;
+            state_q     <= ST_MOVE_READ;
           end
         end
         ST_STASH: begin
@@ -629,13 +629,13 @@ module brl_acl_upd
       for (int tuple_index = 0; tuple_index < NUM_TUPLES; tuple_index++) begin
         logic [ENTRY_COUNT_W-1:0] count;
         count = entry_count_q[tuple_index];
-        if (TUPLE_IDX_W'(tuple_index) == tuple) begin
+        if (TUPLE_INDEX_W'(tuple_index) == tuple) begin
           count = count + ENTRY_COUNT_W'(entry_added) - ENTRY_COUNT_W'(entry_freed);
         end
         if (clean_stash) begin
           count = count - ENTRY_COUNT_W'(stash_freed[tuple_index]);
         end
-        if (clean_free_valid && clean_free_tuple == TUPLE_IDX_W'(tuple_index)) begin
+        if (clean_free_valid && clean_free_tuple == TUPLE_INDEX_W'(tuple_index)) begin
           count = count - ENTRY_COUNT_W'(clean_free_count);
         end
         entry_count_q[tuple_index] <= count;

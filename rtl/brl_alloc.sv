@@ -174,9 +174,9 @@ module brl_alloc
 
   // Allocator response
   logic                            respond;
-  alloc_rsp_t                      respond_rsp;
-  logic                            rsp_valid_q;
-  alloc_rsp_t                      rsp_q;
+  alloc_rsp_t                      response;
+  logic                            response_valid_q;
+  alloc_rsp_t                      response_q;
 
   // Quarantine FIFO
   logic                            free_accept;
@@ -207,7 +207,7 @@ module brl_alloc
 
   // We drop free ready while a response updates a free count, to keep the
   // free counts at one change per clock.
-  assign alloc_lpmupd_free_ready = !fifo_full && state_q != ST_INIT && !rsp_valid_q;
+  assign alloc_lpmupd_free_ready = !fifo_full && state_q != ST_INIT && !response_valid_q;
 
   brl_alloc_quarantine #(
       .DEPTH(QUARANTINE_DEPTH)
@@ -288,7 +288,7 @@ module brl_alloc
     state_d       = state_q;
     release_start = 1'b0;
     respond       = 1'b0;
-    respond_rsp   = '0;
+    response      = '0;
     fresh_take    = 1'b0;
     class_set     = 1'b0;
     class_clear   = 1'b0;
@@ -374,9 +374,9 @@ module brl_alloc
 
       ST_RESERVE_TAKE: begin
         if (reserve_valid) begin
-          respond = 1'b1;
-          respond_rsp = '{ok: 1'b1, ptr: reserve_ptr};
-          state_d = ST_IDLE;
+          respond  = 1'b1;
+          response = '{ok: 1'b1, ptr: reserve_ptr};
+          state_d  = ST_IDLE;
         end else begin
           state_d = fifo_empty ? ST_SELECT : ST_WAIT;
         end
@@ -426,8 +426,8 @@ module brl_alloc
       ST_MASK: begin
         if (!release_q) begin
           respond = 1'b1;
-          respond_rsp.ok = 1'b1;
-          respond_rsp.ptr = {LOCAL_PAGE_W'(page_q - first_page), pos_q};
+          response.ok = 1'b1;
+          response.ptr = {LOCAL_PAGE_W'(page_q - first_page), pos_q};
         end
         state_d = ST_RUN_OLD;
       end
@@ -589,7 +589,7 @@ module brl_alloc
   // Per-bank state
   logic count_take;
 
-  assign count_take = rsp_valid_q && rsp_q.ok;
+  assign count_take = response_valid_q && response_q.ok;
 
   brl_alloc_bank #(
       .NODE_FIRST_FRESH(NODE_RESERVE_PAGES),
@@ -690,17 +690,17 @@ module brl_alloc
   // Allocator response
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rsp_valid_q <= 1'b0;
-      rsp_q       <= '0;
+      response_valid_q <= 1'b0;
+      response_q       <= '0;
     end else begin
-      rsp_valid_q <= respond;
+      response_valid_q <= respond;
       if (respond) begin
-        rsp_q <= respond_rsp;
+        response_q <= response;
       end
     end
   end
 
-  assign alloc_lpmupd_rsp_valid = rsp_valid_q;
-  assign alloc_lpmupd_rsp       = rsp_q;
+  assign alloc_lpmupd_rsp_valid = response_valid_q;
+  assign alloc_lpmupd_rsp       = response_q;
 
 endmodule

@@ -76,10 +76,10 @@ module brl_cmd
   localparam int ORDER_DEPTH = 4;
   localparam int CPL_DEPTH = 2;
   localparam int BEAT_W = 3;
-  localparam int ORDER_CW = $clog2(ORDER_DEPTH + 1);
-  localparam int CPL_CW = $clog2(CPL_DEPTH + 1);
-  localparam int ROUTE_CW = $clog2(ROUTE_QUEUE_DEPTH + 1);
-  localparam int ACL_CW = $clog2(ACL_QUEUE_DEPTH + 1);
+  localparam int ORDER_COUNT_W = $clog2(ORDER_DEPTH + 1);
+  localparam int CPL_COUNT_W = $clog2(CPL_DEPTH + 1);
+  localparam int ROUTE_COUNT_W = $clog2(ROUTE_QUEUE_DEPTH + 1);
+  localparam int ACL_COUNT_W = $clog2(ACL_QUEUE_DEPTH + 1);
 
   // A packet that runs past four beats parks its count here until TLAST
   localparam logic [BEAT_W-1:0] BEAT_COUNT_MAX = 3'd4;
@@ -178,76 +178,76 @@ module brl_cmd
     return (fam == FAM_V4) ? {addr[31:0], 96'b0} : addr;
   endfunction
 
-  logic                        run_q;
+  logic                             run_q;
 
   // Packet framing
   // verilator lint_off UNUSEDSIGNAL
   // Reserved command bits are ignored.
-  beat0_t                      beat0;
-  beat3_t                      beat3;
+  beat0_t                           beat0;
+  beat3_t                           beat3;
   // verilator lint_on UNUSEDSIGNAL
-  logic                        beat_accept;
-  logic                        first_beat;
-  logic         [OPCODE_W-1:0] packet_opcode;
-  logic         [  BEAT_W-1:0] packet_beats;
-  logic                        packet_good;
-  logic         [  BEAT_W-1:0] beat_count_q;
-  head_t                       head_q;
-  logic         [  ADDR_W-1:0] beat1_q;
-  logic         [  ADDR_W-1:0] beat2_q;
-  tail_t                       tail_q;
-  logic                        head_route_q;
-  logic                        head_acl_q;
-  logic                        pkt_valid_q;
-  logic                        pkt_bad_q;
+  logic                             beat_accept;
+  logic                             first_beat;
+  logic         [     OPCODE_W-1:0] packet_opcode;
+  logic         [       BEAT_W-1:0] packet_beats;
+  logic                             packet_good;
+  logic         [       BEAT_W-1:0] beat_count_q;
+  head_t                            head_q;
+  logic         [       ADDR_W-1:0] beat1_q;
+  logic         [       ADDR_W-1:0] beat2_q;
+  tail_t                            tail_q;
+  logic                             head_route_q;
+  logic                             head_acl_q;
+  logic                             packet_valid_q;
+  logic                             packet_bad_q;
 
   // Decode and dispatch
-  logic                        pkt_route;
-  logic                        pkt_acl;
-  logic                        dispatch;
-  logic                        vrf_ok;
-  logic                        route_len_ok;
-  logic                        tuple_ok;
-  logic                        acl_len_ok;
-  logic                        route_ok;
-  logic                        acl_ok;
-  logic         [   LEN_W-1:0] addr_max_len;
-  logic         [   LEN_W-1:0] route_len;
-  route_cmd_t                  route_cmd;
-  acl_cmd_t                    acl_cmd;
-  order_entry_t                order_entry;
+  logic                             packet_route;
+  logic                             packet_acl;
+  logic                             dispatch;
+  logic                             vrf_ok;
+  logic                             route_len_ok;
+  logic                             tuple_ok;
+  logic                             acl_len_ok;
+  logic                             route_ok;
+  logic                             acl_ok;
+  logic         [        LEN_W-1:0] addr_max_len;
+  logic         [        LEN_W-1:0] route_len;
+  route_cmd_t                       route_cmd;
+  acl_cmd_t                         acl_cmd;
+  order_entry_t                     order_entry;
 
   // Engine queues
-  logic                        route_push;
-  logic                        route_pop;
-  logic                        route_empty;
-  logic                        route_full;
-  logic                        acl_push;
-  logic                        acl_pop;
-  logic                        acl_empty;
-  logic                        acl_full;
-  order_entry_t                order_head;
-  logic                        order_empty;
-  logic                        order_full;
+  logic                             route_push;
+  logic                             route_pop;
+  logic                             route_empty;
+  logic                             route_full;
+  logic                             acl_push;
+  logic                             acl_pop;
+  logic                             acl_empty;
+  logic                             acl_full;
+  order_entry_t                     order_head;
+  logic                             order_empty;
+  logic                             order_full;
 
   // verilator lint_off UNUSEDSIGNAL
   // Only the bound checker reads the queue occupancies.
-  logic         [ROUTE_CW-1:0] route_count;
-  logic         [  ACL_CW-1:0] acl_count;
-  logic         [ORDER_CW-1:0] order_count;
-  logic         [  CPL_CW-1:0] cpl_count;
+  logic         [ROUTE_COUNT_W-1:0] route_count;
+  logic         [  ACL_COUNT_W-1:0] acl_count;
+  logic         [ORDER_COUNT_W-1:0] order_count;
+  logic         [  CPL_COUNT_W-1:0] cpl_count;
   // verilator lint_on UNUSEDSIGNAL
 
   // Completion merge
-  logic                        head_invalid;
-  logic                        head_route;
-  logic                        head_acl;
-  logic                        merge;
-  cpl_entry_t                  merge_entry;
-  cpl_entry_t                  cpl_head;
-  logic                        cpl_empty;
-  logic                        cpl_full;
-  logic                        cpl_leave;
+  logic                             head_invalid;
+  logic                             head_route;
+  logic                             head_acl;
+  logic                             merge;
+  cpl_entry_t                       merge_entry;
+  cpl_entry_t                       cpl_head;
+  logic                             cpl_empty;
+  logic                             cpl_full;
+  logic                             cpl_leave;
 
   // Run flags
   always_ff @(posedge clk or negedge rst_n) begin
@@ -261,7 +261,7 @@ module brl_cmd
   // Packet framing
   assign beat0 = cmd_tdata;
   assign beat3 = cmd_tdata;
-  assign cmd_tready = run_q & (~pkt_valid_q | dispatch);
+  assign cmd_tready = run_q & (~packet_valid_q | dispatch);
   assign beat_accept = cmd_tvalid & cmd_tready;
   assign first_beat = beat_count_q == '0;
   assign packet_opcode = first_beat ? beat0.opcode : head_q.opcode;
@@ -271,8 +271,8 @@ module brl_cmd
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_count_q <= '0;
-      pkt_valid_q  <= 1'b0;
-      pkt_bad_q    <= 1'b0;
+      packet_valid_q  <= 1'b0;
+      packet_bad_q    <= 1'b0;
       head_route_q <= 1'b0;
       head_acl_q   <= 1'b0;
     end else begin
@@ -285,10 +285,10 @@ module brl_cmd
       end
 
       if (beat_accept && cmd_tlast) begin
-        pkt_valid_q <= 1'b1;
-        pkt_bad_q   <= ~packet_good;
+        packet_valid_q <= 1'b1;
+        packet_bad_q   <= ~packet_good;
       end else if (dispatch) begin
-        pkt_valid_q <= 1'b0;
+        packet_valid_q <= 1'b0;
       end
 
       if (beat_accept && first_beat) begin
@@ -353,10 +353,11 @@ module brl_cmd
   assign acl_len_ok = (tail_q.src_len <= addr_max_len) && (tail_q.dst_len <= addr_max_len)
       && (tail_q.sport_len <= PORT_MAX_LEN) && (tail_q.dport_len <= PORT_MAX_LEN);
 
-  assign pkt_route = head_route_q & ~pkt_bad_q;
-  assign pkt_acl = head_acl_q & ~pkt_bad_q;
-  assign route_ok = pkt_route & vrf_ok & route_len_ok;
-  assign acl_ok = pkt_acl & ((head_q.opcode == OP_ACL_COMMIT) | (vrf_ok & tuple_ok & acl_len_ok));
+  assign packet_route = head_route_q & ~packet_bad_q;
+  assign packet_acl = head_acl_q & ~packet_bad_q;
+  assign route_ok = packet_route & vrf_ok & route_len_ok;
+  assign acl_ok = packet_acl
+      & ((head_q.opcode == OP_ACL_COMMIT) | (vrf_ok & tuple_ok & acl_len_ok));
 
   // Route command
   always_comb begin
@@ -407,9 +408,10 @@ module brl_cmd
   // Room is judged by the opcode alone to keep the argument checks off the
   // ready path. An invalid route or ACL command may therefore wait for its
   // engine queue.
-  assign dispatch   = pkt_valid_q & ~order_full & ~(pkt_route & route_full) & ~(pkt_acl & acl_full);
+  assign dispatch   = packet_valid_q & ~order_full & ~(packet_route & route_full)
+      & ~(packet_acl & acl_full);
   assign route_push = dispatch & route_ok;
-  assign acl_push   = dispatch & acl_ok;
+  assign acl_push = dispatch & acl_ok;
 
   // Owner of the command
   always_comb begin
@@ -538,7 +540,7 @@ module brl_cmd
       .axil_rready            (axil_rready),
       .axil_rdata             (axil_rdata),
       .axil_rresp             (axil_rresp),
-      .malformed              (dispatch & pkt_bad_q),
+      .malformed              (dispatch & packet_bad_q),
       .cpl_leave              (cpl_leave),
       .cpl_status             (cpl_head.status),
       .cpl_opcode             (cpl_head.opcode),

@@ -77,15 +77,15 @@ module brl_cmd_regs
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
   typedef enum int {
-    CNT_LOOKUPS,
-    CNT_WALKS,
-    CNT_BUBBLES,
-    CNT_MALFORMED,
-    CNT_CPL_OK,
-    CNT_CPL_FULL,
-    CNT_CPL_NOTFOUND,
-    CNT_CPL_DUPLICATE,
-    CNT_CPL_INVALID,
+    COUNTER_LOOKUPS,
+    COUNTER_WALKS,
+    COUNTER_BUBBLES,
+    COUNTER_MALFORMED,
+    COUNTER_CPL_OK,
+    COUNTER_CPL_FULL,
+    COUNTER_CPL_NOTFOUND,
+    COUNTER_CPL_DUPLICATE,
+    COUNTER_CPL_INVALID,
     NUM_COUNTERS
   } counter_e;
 
@@ -114,8 +114,8 @@ module brl_cmd_regs
   logic   [            31:0] rdata_q;
   logic   [            31:0] read_data;
   logic   [    ACTION_W-1:0] default_action_q;
-  logic   [NUM_COUNTERS-1:0] counter_inc;
-  logic   [            31:0] counter_q        [NUM_COUNTERS];
+  logic   [NUM_COUNTERS-1:0] counter_increment;
+  logic   [            31:0] counter_q         [NUM_COUNTERS];
   error_t                    last_error_q;
 
   // The port answers from the first clock after reset, before initialization ends
@@ -202,16 +202,16 @@ module brl_cmd_regs
   end
 
   always_comb begin
-    counter_inc                    = '0;
-    counter_inc[CNT_LOOKUPS]       = key_cmd_lookup_strobe & ~counter_clear_q;
-    counter_inc[CNT_WALKS]         = key_cmd_walk_strobe & ~counter_clear_q;
-    counter_inc[CNT_BUBBLES]       = arb_cmd_bubble_strobe;
-    counter_inc[CNT_MALFORMED]     = malformed;
-    counter_inc[CNT_CPL_OK]        = cpl_leave & (cpl_status == STATUS_OK);
-    counter_inc[CNT_CPL_FULL]      = cpl_leave & (cpl_status == STATUS_TABLE_FULL);
-    counter_inc[CNT_CPL_NOTFOUND]  = cpl_leave & (cpl_status == STATUS_NOT_FOUND);
-    counter_inc[CNT_CPL_DUPLICATE] = cpl_leave & (cpl_status == STATUS_DUPLICATE);
-    counter_inc[CNT_CPL_INVALID]   = cpl_leave & (cpl_status == STATUS_INVALID);
+    counter_increment                        = '0;
+    counter_increment[COUNTER_LOOKUPS]       = key_cmd_lookup_strobe & ~counter_clear_q;
+    counter_increment[COUNTER_WALKS]         = key_cmd_walk_strobe & ~counter_clear_q;
+    counter_increment[COUNTER_BUBBLES]       = arb_cmd_bubble_strobe;
+    counter_increment[COUNTER_MALFORMED]     = malformed;
+    counter_increment[COUNTER_CPL_OK]        = cpl_leave & (cpl_status == STATUS_OK);
+    counter_increment[COUNTER_CPL_FULL]      = cpl_leave & (cpl_status == STATUS_TABLE_FULL);
+    counter_increment[COUNTER_CPL_NOTFOUND]  = cpl_leave & (cpl_status == STATUS_NOT_FOUND);
+    counter_increment[COUNTER_CPL_DUPLICATE] = cpl_leave & (cpl_status == STATUS_DUPLICATE);
+    counter_increment[COUNTER_CPL_INVALID]   = cpl_leave & (cpl_status == STATUS_INVALID);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -223,7 +223,7 @@ module brl_cmd_regs
       for (int i = 0; i < NUM_COUNTERS; i++) begin
         if (counter_clear) begin
           counter_q[i] <= '0;
-        end else if (counter_inc[i]) begin
+        end else if (counter_increment[i]) begin
           counter_q[i] <= counter_q[i] + 1'b1;
         end
       end

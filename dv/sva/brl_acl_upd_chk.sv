@@ -34,7 +34,7 @@ module brl_acl_upd_chk
   localparam int TALLY_W = 16;
 
   localparam int SINCE_W = 8;
-  localparam int TUPLE_IDX_W = NUM_TUPLES > 1 ? $clog2(NUM_TUPLES) : 1;
+  localparam int TUPLE_INDEX_W = NUM_TUPLES > 1 ? $clog2(NUM_TUPLES) : 1;
 
   // Shadow banks
   // We keep our own copy of the banks, because they live in brl_acl_probe.
@@ -117,7 +117,7 @@ module brl_acl_upd_chk
   endfunction
 
   // Identical copy elsewhere
-  function automatic logic copy_elsewhere(input logic [TUPLE_IDX_W-1:0] tuple, input logic way,
+  function automatic logic copy_elsewhere(input logic [TUPLE_INDEX_W-1:0] tuple, input logic way,
                                           input acl_entry_t entry);
     acl_bucket_t other;
     logic        found;
@@ -133,7 +133,7 @@ module brl_acl_upd_chk
   endfunction
 
   // Stage write check
-  function automatic logic command_write_ok(input logic [TUPLE_IDX_W-1:0] tuple, input logic way,
+  function automatic logic command_write_ok(input logic [TUPLE_INDEX_W-1:0] tuple, input logic way,
                                             input logic [ACL_AW-1:0] addr,
                                             input acl_bucket_t wdata);
     acl_bucket_t prior;
@@ -166,7 +166,7 @@ module brl_acl_upd_chk
   endfunction
 
   // Cleanup write check
-  function automatic logic cleanup_write_ok(input logic [TUPLE_IDX_W-1:0] tuple, input logic way,
+  function automatic logic cleanup_write_ok(input logic [TUPLE_INDEX_W-1:0] tuple, input logic way,
                                             input logic [ACL_AW-1:0] addr,
                                             input acl_bucket_t wdata);
     acl_bucket_t prior;
@@ -378,12 +378,12 @@ module brl_acl_upd_chk
   // The write checks below look at one bucket per way, because each way
   // serves one tuple at a time outside initialization.
   for (genvar way = 0; way < 2; way++) begin : g_write
-    logic                          write_seen;
-    logic        [TUPLE_IDX_W-1:0] write_tuple;
-    logic        [     ACL_AW-1:0] write_addr;
-    acl_bucket_t                   write_data;
-    logic                          command_write_wrong;
-    logic                          cleanup_write_wrong;
+    logic                            write_seen;
+    logic        [TUPLE_INDEX_W-1:0] write_tuple;
+    logic        [       ACL_AW-1:0] write_addr;
+    acl_bucket_t                     write_data;
+    logic                            command_write_wrong;
+    logic                            cleanup_write_wrong;
 
     always_comb begin
       write_seen  = 1'b0;
@@ -391,7 +391,7 @@ module brl_acl_upd_chk
       for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
         if (arb_aclupd_grant[tuple][way] && aclupd_arb_acc[way].we) begin
           write_seen  = 1'b1;
-          write_tuple = TUPLE_IDX_W'(tuple);
+          write_tuple = TUPLE_INDEX_W'(tuple);
         end
       end
       write_addr = aclupd_arb_acc[way].addr;

@@ -155,15 +155,15 @@ module brl_alloc_chk
   ));
   one_request_at_a_time :
   assert property (req_accept |-> !outstanding_q || alloc_lpmupd_rsp_valid);
-  rsp_for_request :
+  response_for_request :
   assert property (alloc_lpmupd_rsp_valid |-> outstanding_q);
-  rsp_in_bank :
+  response_in_bank :
   assert property (alloc_lpmupd_rsp_valid && alloc_lpmupd_rsp.ok |->
       64'(alloc_lpmupd_rsp.ptr) + 64'(outstanding_req_q.size)
       <= 64'(bank_granules(
       int'(outstanding_req_q.bank)
   )));
-  rsp_in_page :
+  response_in_page :
   assert property (alloc_lpmupd_rsp_valid && alloc_lpmupd_rsp.ok |->
       int'(alloc_lpmupd_rsp.ptr[OFFSET_W-1:0]) + int'(outstanding_req_q.size) <= PAGE_GRANULES);
   delete_never_out_of_memory :

@@ -2,10 +2,10 @@
 module brl_cmd_chk
   import brl_pkg::*;
 #(
-    parameter int ORDER_CW = 5,
-    parameter int CPL_CW   = 2,
-    parameter int ROUTE_CW = 3,
-    parameter int ACL_CW   = 3
+    parameter int ORDER_COUNT_W = 5,
+    parameter int CPL_COUNT_W   = 2,
+    parameter int ROUTE_COUNT_W = 3,
+    parameter int ACL_COUNT_W   = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -50,25 +50,25 @@ module brl_cmd_chk
     input status_e    aclupd_cmd_done_status,
     input logic       cmd_aclupd_done_ready,
 
-    input logic                run_q,
-    input logic                pkt_valid_q,
-    input logic                head_route,
-    input logic                head_acl,
-    input logic [ORDER_CW-1:0] order_count,
-    input logic [  CPL_CW-1:0] cpl_count,
-    input logic [ROUTE_CW-1:0] route_count,
-    input logic [  ACL_CW-1:0] acl_count
+    input logic                     run_q,
+    input logic                     packet_valid_q,
+    input logic                     head_route,
+    input logic                     head_acl,
+    input logic [ORDER_COUNT_W-1:0] order_count,
+    input logic [  CPL_COUNT_W-1:0] cpl_count,
+    input logic [ROUTE_COUNT_W-1:0] route_count,
+    input logic [  ACL_COUNT_W-1:0] acl_count
 );
 
-  localparam int SB_DEPTH = 64;
-  localparam int SB_AW = $clog2(SB_DEPTH);
-  localparam int ENGINE_CW = 8;
+  localparam int SCOREBOARD_DEPTH = 64;
+  localparam int SCOREBOARD_AW = $clog2(SCOREBOARD_DEPTH);
+  localparam int ENGINE_COUNT_W = 8;
 
   typedef struct packed {
     logic [OPCODE_W-1:0] opcode;
     logic [TAG_W-1:0]    tag;
     logic                bad_frame;
-  } sb_entry_t;
+  } scoreboard_entry_t;
 
   default clocking @(posedge clk);
   endclocking
@@ -77,23 +77,23 @@ module brl_cmd_chk
 
   // Packet scoreboard
   // Packets are framed here from the port alone, independently of the design.
-  logic      [          2:0] beat_index_q;
-  sb_entry_t                 packet_q;
-  sb_entry_t                 packet_next;
-  sb_entry_t                 sb_q          [SB_DEPTH];
-  logic      [    SB_AW-1:0] sb_wr_q;
-  logic      [    SB_AW-1:0] sb_rd_q;
-  logic      [      SB_AW:0] sb_count_q;
-  sb_entry_t                 sb_head;
-  logic                      beat_accept;
-  logic                      packet_end;
-  logic                      cpl_leave;
-  logic      [ENGINE_CW-1:0] route_taken_q;
-  logic      [ENGINE_CW-1:0] acl_taken_q;
-  logic                      route_take;
-  logic                      route_done;
-  logic                      acl_take;
-  logic                      acl_done;
+  logic              [               2:0] beat_index_q;
+  scoreboard_entry_t                      packet_q;
+  scoreboard_entry_t                      packet_next;
+  scoreboard_entry_t                      scoreboard_q       [SCOREBOARD_DEPTH];
+  logic              [ SCOREBOARD_AW-1:0] scoreboard_write_q;
+  logic              [ SCOREBOARD_AW-1:0] scoreboard_read_q;
+  logic              [   SCOREBOARD_AW:0] scoreboard_count_q;
+  scoreboard_entry_t                      scoreboard_head;
+  logic                                   beat_accept;
+  logic                                   packet_end;
+  logic                                   cpl_leave;
+  logic              [ENGINE_COUNT_W-1:0] route_taken_q;
+  logic              [ENGINE_COUNT_W-1:0] acl_taken_q;
+  logic                                   route_take;
+  logic                                   route_done;
+  logic                                   acl_take;
+  logic                                   acl_done;
 
   function automatic logic [2:0] expected_beats(input logic [OPCODE_W-1:0] opcode);
     case (opcode)
@@ -104,10 +104,10 @@ module brl_cmd_chk
     endcase
   endfunction
 
-  assign beat_accept = cmd_tvalid & cmd_tready;
-  assign packet_end  = beat_accept & cmd_tlast;
-  assign cpl_leave   = cpl_tvalid & cpl_tready;
-  assign sb_head     = sb_q[sb_rd_q];
+  assign beat_accept     = cmd_tvalid & cmd_tready;
+  assign packet_end      = beat_accept & cmd_tlast;
+  assign cpl_leave       = cpl_tvalid & cpl_tready;
+  assign scoreboard_head = scoreboard_q[scoreboard_read_q];
 
   always_comb begin
     packet_next = packet_q;
@@ -121,11 +121,11 @@ module brl_cmd_chk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beat_index_q <= '0;
-      packet_q     <= '0;
-      sb_wr_q      <= '0;
-      sb_rd_q      <= '0;
-      sb_count_q   <= '0;
+      beat_index_q       <= '0;
+      packet_q           <= '0;
+      scoreboard_write_q <= '0;
+      scoreboard_read_q  <= '0;
+      scoreboard_count_q <= '0;
     end else begin
       if (beat_accept) begin
         packet_q <= packet_next;
@@ -137,14 +137,14 @@ module brl_cmd_chk
       end
 
       if (packet_end) begin
-        sb_q[sb_wr_q] <= packet_next;
-        sb_wr_q       <= sb_wr_q + 1'b1;
+        scoreboard_q[scoreboard_write_q] <= packet_next;
+        scoreboard_write_q               <= scoreboard_write_q + 1'b1;
       end
       if (cpl_leave) begin
-        sb_rd_q <= sb_rd_q + 1'b1;
+        scoreboard_read_q <= scoreboard_read_q + 1'b1;
       end
       if (packet_end != cpl_leave) begin
-        sb_count_q <= packet_end ? sb_count_q + 1'b1 : sb_count_q - 1'b1;
+        scoreboard_count_q <= packet_end ? scoreboard_count_q + 1'b1 : scoreboard_count_q - 1'b1;
       end
     end
   end
@@ -249,15 +249,16 @@ module brl_cmd_chk
   acl_done_at_head :
   assert property (cmd_aclupd_done_ready |-> head_acl);
   cpl_expected :
-  assert property (cpl_tvalid |-> sb_count_q != '0);
+  assert property (cpl_tvalid |-> scoreboard_count_q != '0);
   cpl_in_order :
-  assert property (cpl_leave |-> cpl_tdata[23:0] == {sb_head.opcode, sb_head.tag});
+  assert property (cpl_leave |-> cpl_tdata[23:0] == {scoreboard_head.opcode, scoreboard_head.tag});
   bad_frame_invalid :
-  assert property (cpl_leave && sb_head.bad_frame |-> cpl_tdata[27:24] == STATUS_INVALID);
+  assert property (cpl_leave && scoreboard_head.bad_frame |-> cpl_tdata[27:24] == STATUS_INVALID);
   nothing_lost :
-  assert property (32'(sb_count_q) == 32'(order_count) + 32'(cpl_count) + 32'(pkt_valid_q));
+  assert property (32'(scoreboard_count_q)
+      == 32'(order_count) + 32'(cpl_count) + 32'(packet_valid_q));
   scoreboard_bound :
-  assert property (sb_count_q < (SB_AW + 1)'(SB_DEPTH));
+  assert property (scoreboard_count_q < (SCOREBOARD_AW + 1)'(SCOREBOARD_DEPTH));
   engine_queue_bound :
   assert property (32'(route_count) <= 32'(order_count) && 32'(acl_count) <= 32'(order_count));
 
@@ -319,8 +320,8 @@ module brl_cmd_chk
 endmodule
 
 bind brl_cmd brl_cmd_chk #(
-    .ORDER_CW(ORDER_CW),
-    .CPL_CW  (CPL_CW),
-    .ROUTE_CW(ROUTE_CW),
-    .ACL_CW  (ACL_CW)
+    .ORDER_COUNT_W(ORDER_COUNT_W),
+    .CPL_COUNT_W  (CPL_COUNT_W),
+    .ROUTE_COUNT_W(ROUTE_COUNT_W),
+    .ACL_COUNT_W  (ACL_COUNT_W)
 ) u_brl_cmd_chk (.*);
