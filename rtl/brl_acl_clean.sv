@@ -34,7 +34,6 @@ module brl_acl_clean
     output logic                     clean_upd_free_valid,
     output logic [TUPLE_INDEX_W-1:0] clean_upd_free_tuple,
     output logic [      FREED_W-1:0] clean_upd_free_count,
-    output logic                     clean_upd_finish,
     output logic                     clean_upd_busy
 );
 
@@ -76,6 +75,7 @@ module brl_acl_clean
   bucket_ref_t                     current_q;
   logic         [     FREED_W-1:0] freed_q;
 
+  logic                            finish;
   logic                            list_full;
   logic                            list_enable;
   logic                            list_write;
@@ -104,7 +104,7 @@ module brl_acl_clean
 
   assign clean_upd_busy = state_q != CLEAN_IDLE;
   assign clean_upd_stash = state_q == CLEAN_STASH;
-  assign clean_upd_finish = state_q == CLEAN_NEXT && (overflow_q ? sweep_end_q : index_q == list_count_q);
+  assign finish = state_q == CLEAN_NEXT && (overflow_q ? sweep_end_q : index_q == list_count_q);
 
   // Written buckets
   assign list_full = list_count_q == LIST_COUNT_W'(LIST_DEPTH);
@@ -135,7 +135,7 @@ module brl_acl_clean
       touched_q    <= '0;
       overflow_q   <= 1'b0;
       list_count_q <= '0;
-    end else if (clean_upd_finish) begin
+    end else if (finish) begin
       touched_q    <= '0;
       overflow_q   <= 1'b0;
       list_count_q <= '0;
@@ -241,7 +241,7 @@ module brl_acl_clean
           sweep_end_q <= !first_tuple[TUPLE_INDEX_W];
         end
         CLEAN_NEXT: begin
-          if (clean_upd_finish) begin
+          if (finish) begin
             state_q <= CLEAN_IDLE;
           end else if (overflow_q) begin
             state_q   <= CLEAN_READ;

@@ -172,7 +172,6 @@ module brl_acl_upd
   logic                                               clean_free_valid;
   logic        [TUPLE_INDEX_W-1:0]                    clean_free_tuple;
   logic        [      FREED_W-1:0]                    clean_free_count;
-  logic                                               clean_finish;
   logic                                               clean_busy;
   logic                                               clean_start;
   logic        [   NUM_TUPLES-1:0][STASH_FREED_W-1:0] stash_freed;
@@ -641,8 +640,9 @@ module brl_acl_upd
         entry_count_q[tuple_index] <= count;
       end
 
-      if (clean_finish) begin
-        version_count_q[!version_q] <= version_count_q[version_q];
+      // The next staged version starts as a copy of the one just committed
+      if (clean_start) begin
+        version_count_q[version_q] <= version_count_q[!version_q];
       end else if (entry_added) begin
         version_count_q[!version_q] <= version_count_q[!version_q] + 1'b1;
       end else if (entry_deleted) begin
@@ -708,7 +708,6 @@ module brl_acl_upd
       .clean_upd_free_valid  (clean_free_valid),
       .clean_upd_free_tuple  (clean_free_tuple),
       .clean_upd_free_count  (clean_free_count),
-      .clean_upd_finish      (clean_finish),
       .clean_upd_busy        (clean_busy)
   );
 
