@@ -169,17 +169,18 @@ Latency, order and flow control
 
 Results leave in request order, each with the tag of its request. Every result
 of a build takes the same number of clocks, its lookup latency L from the
-build-parameter table: a request transferred in clock n has its result valid
-in clock n + L whenever ``res_ready`` was high and no earlier result is still
-waiting. A result that cannot leave waits in an internal FIFO.
+build-parameter table. A request transferred in clock n never has its result
+valid before clock n + L, and its result is transferred in clock n + L when
+``res_ready`` is high in that clock and every earlier result has left. A
+result that cannot leave waits in an internal FIFO and keeps its place.
 
 ``req_ready`` drops before a result could be lost, so the result port can be
-held off for any time. ``req_ready`` depends only on internal registers and
-never on ``req_valid``. With ``res_ready`` held high and no update work
-(``STATUS`` bits 1, 2 and 4 all 0), ``req_ready`` stays high and one result
-leaves every clock. While the update
-engines have work waiting, ``req_ready`` is low for at most one clock in every
-32.
+held off for any time, and no result is lost, duplicated or reordered.
+``req_ready`` depends only on internal registers and never on ``req_valid``.
+With ``res_ready`` held high and no update work (``STATUS`` bits 1, 2 and 4
+all 0), ``req_ready`` stays high and one result leaves every clock. While the
+update engines have work waiting, ``req_ready`` is low for at most one clock
+in every 32.
 
 Commands
 --------
@@ -339,28 +340,92 @@ Ordering rules
 
 Route and ACL commands run in their own engines and can finish in either order
 inside the block, but completions always leave in command order. Each engine
-runs its commands in order.
+runs its commands one at a time in command order, so a command finds the table
+that the commands before it left. For example, a route add right behind a
+delete of the same prefix returns ok, and a delete right behind a delete of
+the same prefix returns not found.
 
 A command is in flight from the clock its last beat is accepted until the
-clock its completion is transferred, both included, so a lookup transferred in
-either of those clocks may see the command's effect or not. A route command's effect becomes visible
-to lookups at one clock between those two. Every lookup result equals the
-answer of a table in which each command in flight at the lookup's request has
-either taken effect or not, and each command completed before the request has
-taken effect. In particular, a lookup requested after a route command's
-completion has been transferred sees its effect, and a lookup never sees a
-table in which a route is missing because another route is being added or
-removed nearby.
+clock its completion is transferred, both included. A route command or an ACL
+commit takes effect at one clock while it is in flight. Lookups transferred
+from that clock on see it, and earlier ones do not. So a lookup transferred in
+the clock of the last beat or of the completion may see the effect or not, a
+lookup transferred after the completion sees it, and in request order the
+results never go back to an older table. Holding off the completion port only
+makes the window longer.
 
-ACL stage commands never change a result. An ACL commit changes the active
-version at one clock while it is in flight. Each lookup is classified entirely
-against one version: the version active before a commit in flight or the one
-after it, never a mixture, and a lookup requested after the commit's completion
-sees the new version. Rules keep matching while the hardware moves them
-between buckets.
+Every lookup result therefore equals the answer of a table in which each
+command completed before the request has taken effect, and the commands in
+flight have taken effect up to some point in command order. The route table
+and the ACL are independent, so this holds for the route fields with the route
+commands and for the ACL fields with the ACL commits, each on its own. For
+example, with a /64 in the table, an IPv6 host route added below it followed
+at once by a delete of the /64 gives lookups of the host address the /64 or
+the host route, and never a miss.
 
-The route table and the ACL are independent, so a result's route fields and
-ACL fields follow these rules separately.
+ACL stage commands never change a result. Each lookup is classified against
+one version only, never a mixture of two, and rules keep matching while the
+hardware moves them between buckets.
+
+Requests on one entry
+~~~~~~~~~~~~~~~~~~~~~
+
+======================================  ==============================================
+Requests that meet                      Outcome
+======================================  ==============================================
+Route commands on prefixes that share   Each command changes only its own prefix. A
+a trie node, a child or result array,   lookup of another prefix finds it at every
+a root entry or a host bucket           clock, also while a host route add moves other
+                                        host routes between buckets.
+An IPv6 host route and a trie route     The host route is the longer match. Each
+that covers its address                 command takes effect at its own clock, in
+                                        command order.
+Stage add and stage delete of one key   Each finds the staged version as the commands
+in one batch                            before it left it. An add then a delete leaves
+                                        the key absent, and no lookup sees it. A
+                                        delete then an add replaces the rule at the
+                                        next commit. A second delete returns not
+                                        found and a second add returns duplicate,
+                                        whatever the active version holds.
+A replace across a commit               A lookup in flight across the commit sees the
+                                        old rule or the new one, never neither.
+Stage commands and a commit             A stage command accepted before the commit is
+                                        part of the version it activates. One accepted
+                                        after it changes the next staged version, which
+                                        starts as a copy of the new active one, and no
+                                        lookup sees it before the next commit.
+A commit with nothing staged            Completes ok and flips ``STATUS`` bit 3. No
+                                        result changes.
+A commit behind a stage add that moves  The commit takes effect after the add has
+rules                                   completed. Every rule of the tuple, moved or
+                                        not, matches at every clock.
+======================================  ==============================================
+
+Registers against lookups and commands
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A read and a write that are both waiting on the AXI4-Lite port are served in
+either order, so a read of ``CONTROL`` that overlaps a write of it returns the
+old or the new value.
+
+A new default action reaches every lookup transferred after the write
+response, and no result transferred before the write's address and data have
+both been accepted. A lookup in flight across the write can carry either
+action, and two such results can show the old and the new action in either
+order.
+
+A counter clear resets the counters ``LOOKUPS`` to ``CPL_INVALID`` only.
+``STATUS``, the default action, ``LAST_ERROR``, the route and ACL counts,
+``FREE_WORDS`` and ``LARGEST_CLASS`` keep their values. A command in flight
+at the clear is counted when its completion is transferred.
+
+A read of ``ROUTES_V4``, ``ROUTES_V6`` or ``HOST_ROUTES`` whose address is
+accepted after a route command's completion counts the command's effect, and
+one that meets the command in flight may count it or not. Likewise, a read of
+``STATUS`` after a commit's completion shows the new active version in bit 3.
+``ACL_V0`` and ``ACL_V1`` are exact once ``STATUS`` bits 2 and 4 read 0. Until
+then they can still count rules that the cleanup after a commit has yet to
+copy into the inactive version or free.
 
 Registers
 ---------

@@ -530,6 +530,7 @@ module brl_tests;
   `include "brl_tests_race.svh"
   `include "brl_tests_race2.svh"
   `include "brl_tests_hazard.svh"
+  `include "brl_tests_order.svh"
 
   endclass
 
@@ -641,6 +642,11 @@ module brl_tests;
   `BRL_TEST(hazard_route_copy)
   `BRL_TEST(hazard_host_moves)
   `BRL_TEST(hazard_acl_moves)
+  `BRL_TEST(order_flight_edges)
+  `BRL_TEST(order_route_depth)
+  `BRL_TEST(order_acl_batch)
+  `BRL_TEST(order_commit_in_chain)
+  `BRL_TEST(order_registers)
 
 `undef BRL_TEST
 
