@@ -523,8 +523,8 @@ static task automatic test_order_acl_batch();
   race_summary("order_acl_batch");
 endtask
 
-// A commit, and a stage delete before it, queued right behind an add whose cuckoo path runs
-// the whole of an 8-link line, so that the commit waits while rules move
+// A commit queued right behind an add whose cuckoo path runs the whole of an 8-link line, so
+// that the commit waits while rules move, then a stage delete of a line rule
 static task automatic test_order_commit_in_chain();
   acl_mask_t mask;
   acl_key_t base;
@@ -557,14 +557,17 @@ static task automatic test_order_commit_in_chain();
     @(negedge brl_tb.clk);
     add_accepted = brl_tb.u_sb.cycle;
 
-    // A rule of the line, which the add may be moving, staged for delete behind it
-    acl_stage_del(.tuple(3), .key(chain_keys[chain_keys.size()-1-i]), .mask(mask));
+    // The commit right behind the add
     acl_commit();
     @(negedge brl_tb.clk);
     if (!brl_tb.u_sb.status_of_seq.exists(add_seq)) met++;
     while (brl_tb.u_sb.completed_seq < add_seq) @(posedge brl_tb.clk);
     $display("order_commit_in_chain: add %0d answered %0d after about %0d clocks", i,
              brl_tb.u_sb.status_of_seq[add_seq], brl_tb.u_sb.cycle - add_accepted);
+
+    // A rule of the line, which the add may have moved, staged for delete and committed
+    acl_stage_del(.tuple(3), .key(chain_keys[i]), .mask(mask));
+    acl_commit();
     wait_commands();
     idle(LOOKUP_LATENCY);
   end
