@@ -363,9 +363,9 @@ example, with a /64 in the table, an IPv6 host route added below it followed
 at once by a delete of the /64 gives lookups of the host address the /64 or
 the host route, and never a miss.
 
-ACL stage commands never change a result. Each lookup is classified against
-one version only, never a mixture of two, and rules keep matching while the
-hardware moves them between buckets.
+ACL stage commands change no result. Each lookup is classified against one
+version only, not a mixture of two, and rules keep matching while the hardware
+moves them between buckets.
 
 Requests on one entry
 ~~~~~~~~~~~~~~~~~~~~~
@@ -388,7 +388,8 @@ in one batch                            before it left it. An add then a delete 
                                         found and a second add returns duplicate,
                                         whatever the active version holds.
 A replace across a commit               A lookup in flight across the commit sees the
-                                        old rule or the new one, never neither.
+                                        old rule or the new one, and always one of
+                                        them.
 Stage commands and a commit             A stage command accepted before the commit is
                                         part of the version it activates. One accepted
                                         after it changes the next staged version, which
@@ -397,8 +398,9 @@ Stage commands and a commit             A stage command accepted before the comm
 A commit with nothing staged            Completes ok and flips ``STATUS`` bit 3. No
                                         result changes.
 A commit behind a stage add that moves  The commit takes effect after the add has
-rules                                   completed. Every rule of the tuple, moved or
-                                        not, matches at every clock.
+rules                                   placed its rule, so the version it activates
+                                        holds the rule. Every rule of the tuple, moved
+                                        or not, matches at every clock.
 ======================================  ==============================================
 
 Registers against lookups and commands
