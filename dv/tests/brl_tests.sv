@@ -531,6 +531,7 @@ module brl_tests;
   `include "brl_tests_race2.svh"
   `include "brl_tests_hazard.svh"
   `include "brl_tests_regs.svh"
+  `include "brl_tests_order.svh"
 
   endclass
 
@@ -648,6 +649,11 @@ module brl_tests;
   `BRL_TEST(regs_counter_scope)
   `BRL_TEST(regs_cmd_reserved)
   `BRL_TEST(regs_acl_counts)
+  `BRL_TEST(order_flight_edges)
+  `BRL_TEST(order_route_depth)
+  `BRL_TEST(order_acl_batch)
+  `BRL_TEST(order_commit_in_chain)
+  `BRL_TEST(order_registers)
 
 `undef BRL_TEST
 
