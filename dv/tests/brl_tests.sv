@@ -530,6 +530,7 @@ module brl_tests;
   `include "brl_tests_race.svh"
   `include "brl_tests_race2.svh"
   `include "brl_tests_hazard.svh"
+  `include "brl_tests_stage.svh"
 
   endclass
 
@@ -641,6 +642,7 @@ module brl_tests;
   `BRL_TEST(hazard_route_copy)
   `BRL_TEST(hazard_host_moves)
   `BRL_TEST(hazard_acl_moves)
+  `BRL_TEST(stage_deep_copy)
 
 `undef BRL_TEST
 
