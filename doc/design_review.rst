@@ -192,3 +192,39 @@ does not yet pass, the README lists it as a known issue.
        index width, with a different polynomial per way.
      - ``hash_columns`` (``make test``), ``acl_fill``, ``cap_acl`` and
        ``cap_host`` on the large build (``make perf``)
+   * - 18
+     - ``brl_lpm_copy`` and ``brl_lpm_host`` each declare their own
+       ``UPD_READ_CLOCKS`` (2), which hides the constant of the same name in
+       ``brl_pkg``. If the pipe ever returns update reads one clock later and
+       the package says 3, the route engine still takes copied words and host
+       buckets after 2 clocks, which are the words of other accesses, and no
+       checker of the pipe sees it.
+     - low
+     - Remove both local declarations, so that the engine takes the delay
+       from ``brl_pkg``.
+     - ``unit_lpm_upd`` (its bank model returns read data after the bench's
+       own delay and noise in every other clock), ``stage_deep_copy``,
+       ``hazard_host_moves``
+   * - 19
+     - The build check of ``brl_acl_probe`` still compares its reduction
+       stage (``STG_RESULT``) with ``STG_MERGE``, while its delay line now
+       ends at ``STG_ACL_OUT``. A stage plan with ``STG_ACL_OUT`` below
+       ``STG_RESULT`` passes the check and fails later on a delay line of no
+       stages.
+     - low
+     - Compare with ``STG_ACL_OUT``. The check only runs at elaboration, so
+       the netlist and the running layout of the probe stay valid.
+     - ``make lint`` and ``make elab`` on both builds
+   * - 20
+     - The design notes still give the old timing in sections that the
+       change did not touch. The formal build is said to have a lookup
+       latency of 9 and a quarantine of 10 clocks (now 10 and 11), the ACL
+       move proof names ``STG_MERGE`` as its result cycle (now
+       ``STG_ACL_OUT``, still 7), the layout notes say that neither timing
+       fix has been made, and the route engine section keeps the command
+       times measured with read data after one clock. The README gives a
+       latency of 37 clocks in three places.
+     - low
+     - Update the figures from the runs of the merged design, each with the
+       target that measured it.
+     - Reading of the merged documents
