@@ -200,7 +200,7 @@ does not yet pass, the README lists it as a known issue.
        buckets after 2 clocks, which are the words of other accesses, and no
        checker of the pipe sees it.
      - low
-     - Remove both local declarations, so that the engine takes the delay
+     - Both local declarations are removed, and the engine takes the delay
        from ``brl_pkg``.
      - ``unit_lpm_upd`` (its bank model returns read data after the bench's
        own delay and noise in every other clock), ``stage_deep_copy``,
@@ -220,10 +220,9 @@ does not yet pass, the README lists it as a known issue.
        change did not touch. The formal build is said to have a lookup
        latency of 9 and a quarantine of 10 clocks (now 10 and 11), the ACL
        move proof names ``STG_MERGE`` as its result cycle (now
-       ``STG_ACL_OUT``, still 7), the layout notes say that neither timing
-       fix has been made, and the route engine section keeps the command
-       times measured with read data after one clock. The README gives a
-       latency of 37 clocks in three places.
+       ``STG_ACL_OUT``, still 7), and the layout notes say that neither
+       timing fix has been made. The README gives a latency of 37 clocks in
+       three places.
      - low
      - Update the figures from the runs of the merged design, each with the
        target that measured it.
