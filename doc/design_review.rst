@@ -204,7 +204,9 @@ does not yet pass, the README lists it as a known issue.
        from ``brl_pkg``.
      - ``unit_lpm_upd`` (its bank model returns read data after the bench's
        own delay and noise in every other clock), ``stage_deep_copy``,
-       ``hazard_host_moves``
+       ``hazard_host_moves``. A copy of ``brl_lpm_copy`` with the delay set
+       to 3 fails ``stage_deep_copy``, ``hazard_route_copy`` and four other
+       route tests.
    * - 19
      - The build check of ``brl_acl_probe`` still compares its reduction
        stage (``STG_RESULT``) with ``STG_MERGE``, while its delay line now
