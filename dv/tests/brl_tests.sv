@@ -532,6 +532,7 @@ module brl_tests;
   `include "brl_tests_hazard.svh"
   `include "brl_tests_regs.svh"
   `include "brl_tests_order.svh"
+  `include "brl_tests_stage.svh"
 
   endclass
 
@@ -654,6 +655,7 @@ module brl_tests;
   `BRL_TEST(order_acl_batch)
   `BRL_TEST(order_commit_in_chain)
   `BRL_TEST(order_registers)
+  `BRL_TEST(stage_deep_copy)
 
 `undef BRL_TEST
 
