@@ -35,6 +35,9 @@ module brl_lpm_copy
     input res_word_t                   pipe_upd_res_rdata
 );
 
+  // Clocks from a read grant to its data on pipe_upd_*_rdata
+  localparam int UPD_READ_CLOCKS = 2;
+
   localparam int POS_W = 7;
   localparam int INDEX_W = 5;
   localparam int NODE_W = $bits(node_word_t);
@@ -44,6 +47,9 @@ module brl_lpm_copy
 
   // A new lane takes one of the eight window slots or the new next hop
   localparam int SOURCES = 2 * RES_LANES + 1;
+
+  // Ages of a read whose data is still more than one clock away
+  localparam logic [UPD_READ_CLOCKS-1:0] EARLY_AGES = {UPD_READ_CLOCKS{1'b1}} >> 1;
 
   // Old position feeding new position j
   function automatic logic [POS_W-1:0] source_pos(
@@ -63,12 +69,19 @@ module brl_lpm_copy
   logic [  INDEX_W-1:0]              new_index_q;
   logic [  INDEX_W-1:0]              old_index_q;
   logic                              node_read_q;
-  logic                              rdata_valid_q;
   logic [          1:0][ WORD_W-1:0] window_q;
   logic [RES_LANES-1:0]              lane_we_q;
   logic [RES_LANES-1:0][SOURCES-1:0] lane_source_q;
 
   assign req_grant = req_valid_q && (copy_res ? copy_res_grant : copy_node_grant);
+
+  // Read data in flight
+  logic [UPD_READ_CLOCKS-1:0] read_age_q;
+  logic                       rdata_valid;
+  logic                       read_early;
+
+  assign rdata_valid = read_age_q[UPD_READ_CLOCKS-1];
+  assign read_early  = (read_age_q & EARLY_AGES) != '0;
 
   // Offsets and sizes
   logic [  POS_W-1:0] old_offset;
@@ -150,20 +163,23 @@ module brl_lpm_copy
   logic load_read;
   logic load_write;
 
-  assign load_read  = copy_busy && !req_valid_q && read_needed;
-  assign load_write = copy_busy && !req_valid_q && !read_needed;
+  // Nothing is loaded while a read is more than one clock from its data. A
+  // write takes its words from the window, and the window also drives the
+  // unused write data of a waiting read, which must stay stable.
+  assign load_read  = copy_busy && !req_valid_q && !read_early && read_needed;
+  assign load_write = copy_busy && !req_valid_q && !read_early && !read_needed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      copy_busy     <= 1'b0;
-      req_valid_q   <= 1'b0;
-      req_we_q      <= 1'b0;
-      new_index_q   <= '0;
-      old_index_q   <= '0;
-      node_read_q   <= 1'b0;
-      rdata_valid_q <= 1'b0;
+      copy_busy   <= 1'b0;
+      req_valid_q <= 1'b0;
+      req_we_q    <= 1'b0;
+      new_index_q <= '0;
+      old_index_q <= '0;
+      node_read_q <= 1'b0;
+      read_age_q  <= '0;
     end else begin
-      rdata_valid_q <= req_grant && !req_we_q;
+      read_age_q <= (read_age_q << 1) | UPD_READ_CLOCKS'(req_grant && !req_we_q);
 
       if (copy_start) begin
         copy_busy   <= 1'b1;
@@ -213,7 +229,7 @@ module brl_lpm_copy
       lane_we_q    <= lane_we;
       lane_source_q <= lane_source;
     end
-    if (rdata_valid_q) begin
+    if (rdata_valid) begin
       window_q[0] <= window_q[1];
       window_q[1] <= copy_res ? WORD_W'(pipe_upd_res_rdata) : WORD_W'(node_rdata);
     end

@@ -29,8 +29,11 @@ module brl_lpm_host
     output logic         [HOST_WAYS-1:0] host_valid,
     output host_acc_t                    host_acc,
     input  logic         [HOST_WAYS-1:0] host_grant,
-    input  host_bucket_t [HOST_WAYS-1:0] pipe_upd_host_rdata
+    input  host_bucket_t                 pipe_upd_host_rdata
 );
+
+  // Clocks from a read grant to its data on pipe_upd_host_rdata
+  localparam int UPD_READ_CLOCKS = 2;
 
   localparam int SLOT_W = $clog2(HOST_ENTRIES);
   localparam int MOVE_W = $clog2(MOVE_BOUND + 1);
@@ -164,6 +167,12 @@ module brl_lpm_host
   assign req_grant    = req_valid_q && host_grant[req_way_q];
   assign init_written = init_written_q | host_grant;
 
+  // Read data in flight. Each *_DATA state holds until its word arrives.
+  logic [UPD_READ_CLOCKS-1:0] read_age_q;
+  logic                       rdata_valid;
+
+  assign rdata_valid = read_age_q[UPD_READ_CLOCKS-1];
+
   always_comb begin
     for (int way = 0; way < HOST_WAYS; way++) begin
       if (state_q == H_INIT) begin
@@ -200,22 +209,20 @@ module brl_lpm_host
         (moved_entry & {$bits(host_entry_t) {put_q == PUT_MOVED}});
   end
 
-  assign capture = (state_q == H_CLEAR) || (state_q == H_LOOK_DATA) ||
-      (state_q == H_SEARCH_DATA) || (state_q == H_FROM_DATA) || (state_q == H_TO_DATA);
+  assign capture = (state_q == H_CLEAR) || (rdata_valid && ((state_q == H_LOOK_DATA) ||
+      (state_q == H_SEARCH_DATA) || (state_q == H_FROM_DATA) || (state_q == H_TO_DATA)));
 
   // The bucket register holds data only, so we clear it by a capture in the
   // first clock after reset rather than by a reset of every bit.
   logic [HOST_ENTRIES-1:0] take_put;
-  logic [HOST_ENTRIES-1:0] take_way0;
-  logic [HOST_ENTRIES-1:0] take_way1;
+  logic [HOST_ENTRIES-1:0] take_read;
   logic [HOST_ENTRIES-1:0] take_hold;
 
   always_comb begin
     for (int e = 0; e < HOST_ENTRIES; e++) begin
       take_put[e] = (state_q == H_CLEAR) ||
           ((state_q == H_EDIT || (capture && merge_q)) && put_slot_q == SLOT_W'(e));
-      take_way0[e] = capture && !take_put[e] && !req_way_q;
-      take_way1[e] = capture && !take_put[e] && req_way_q;
+      take_read[e] = capture && !take_put[e];
       take_hold[e] = !capture && !take_put[e];
     end
   end
@@ -223,8 +230,7 @@ module brl_lpm_host
   always_ff @(posedge clk) begin
     for (int e = 0; e < HOST_ENTRIES; e++) begin
       bucket_q[e] <= (put_entry & {$bits(host_entry_t) {take_put[e]}}) |
-          (pipe_upd_host_rdata[0][e] & {$bits(host_entry_t) {take_way0[e]}}) |
-          (pipe_upd_host_rdata[1][e] & {$bits(host_entry_t) {take_way1[e]}}) |
+          (pipe_upd_host_rdata[e] & {$bits(host_entry_t) {take_read[e]}}) |
           (bucket_q[e] & {$bits(host_entry_t) {take_hold[e]}});
     end
   end
@@ -267,6 +273,7 @@ module brl_lpm_host
       path_slot_q       <= '0;
       host_done         <= 1'b0;
       host_status       <= STATUS_OK;
+      read_age_q        <= '0;
       rotate_q          <= '0;
       start_way_q       <= 1'b0;
       moves_q           <= '0;
@@ -276,7 +283,8 @@ module brl_lpm_host
       match_q           <= '0;
       free_q            <= '0;
     end else begin
-      host_done <= 1'b0;
+      host_done  <= 1'b0;
+      read_age_q <= (read_age_q << 1) | UPD_READ_CLOCKS'(req_grant && !req_we_q);
       if (req_grant) begin
         req_valid_q <= 1'b0;
       end
@@ -319,8 +327,10 @@ module brl_lpm_host
         end
 
         H_LOOK_DATA: begin
-          candidate_q <= '0;
-          state_q <= H_LOOK;
+          if (rdata_valid) begin
+            candidate_q <= '0;
+            state_q     <= H_LOOK;
+          end
         end
 
         H_LOOK: begin
@@ -395,7 +405,9 @@ module brl_lpm_host
         end
 
         H_SEARCH_DATA: begin
-          state_q <= H_EVAL;
+          if (rdata_valid) begin
+            state_q <= H_EVAL;
+          end
         end
 
         H_EVAL: begin
@@ -458,14 +470,16 @@ module brl_lpm_host
         end
 
         H_FROM_DATA: begin
-          req_valid_q  <= 1'b1;
-          req_way_q    <= exec_way;
-          req_addr_q   <= path_index_q[exec_q];
-          merge_q      <= 1'b1;
-          put_slot_q   <= move_slot;
-          moved_slot_q <= path_slot_q[(MOVE_W-1)'(exec_q-1'b1)];
-          put_q        <= PUT_MOVED;
-          state_q      <= H_TO_READ;
+          if (rdata_valid) begin
+            req_valid_q  <= 1'b1;
+            req_way_q    <= exec_way;
+            req_addr_q   <= path_index_q[exec_q];
+            merge_q      <= 1'b1;
+            put_slot_q   <= move_slot;
+            moved_slot_q <= path_slot_q[(MOVE_W-1)'(exec_q-1'b1)];
+            put_q        <= PUT_MOVED;
+            state_q      <= H_TO_READ;
+          end
         end
 
         H_TO_READ: begin
@@ -475,9 +489,11 @@ module brl_lpm_host
         end
 
         H_TO_DATA: begin
-          req_valid_q <= 1'b1;
-          req_we_q    <= 1'b1;
-          state_q     <= (exec_q == '0) ? H_WRITE : H_MOVE_WRITE;
+          if (rdata_valid) begin
+            req_valid_q <= 1'b1;
+            req_we_q    <= 1'b1;
+            state_q     <= (exec_q == '0) ? H_WRITE : H_MOVE_WRITE;
+          end
         end
 
         H_MOVE_WRITE: begin

@@ -47,14 +47,11 @@ module brl_lpm_upd
     output host_acc_t [ HOST_WAYS-1:0] lpmupd_arb_host,
     input  logic      [ HOST_WAYS-1:0] arb_lpmupd_host_grant,
 
-    // Bank read data
-    // verilator lint_off UNUSEDSIGNAL
-    // We take the root entry from the walk and never read the root bank.
-    input root_entry_t                   pipe_upd_root_rdata,
-    // verilator lint_on UNUSEDSIGNAL
+    // Bank read data. The root entry comes from the walk, so the root bank
+    // is never read here.
     input node_word_t   [NUM_LEVELS-1:0] pipe_upd_node_rdata,
     input res_word_t                     pipe_upd_res_rdata,
-    input host_bucket_t [ HOST_WAYS-1:0] pipe_upd_host_rdata,
+    input host_bucket_t                  pipe_upd_host_rdata,
 
     // Allocator
     output logic        lpmupd_alloc_req_valid,

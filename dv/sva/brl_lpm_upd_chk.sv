@@ -339,6 +339,18 @@ module brl_lpm_upd_chk
       lpmupd_cmd_done_status
   ));
 
+  // The host ways return read data on one shared port
+  logic [HOST_WAYS-1:0] host_read;
+
+  always_comb begin
+    for (int way = 0; way < HOST_WAYS; way++) begin
+      host_read[way] = lpmupd_arb_host_valid[way] && !lpmupd_arb_host[way].we;
+    end
+  end
+
+  one_host_read :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(host_read));
+
   // One walk and one command at a time
   one_walk :
   assert property (@(posedge clk) disable iff (!rst_n) walk_busy_q |-> !lpmupd_key_walk_valid);

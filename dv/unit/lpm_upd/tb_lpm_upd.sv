@@ -46,10 +46,9 @@ module tb_lpm_upd;
   logic              [ HOST_WAYS-1:0] lpmupd_arb_host_valid;
   host_acc_t         [ HOST_WAYS-1:0] lpmupd_arb_host;
   logic              [ HOST_WAYS-1:0] arb_lpmupd_host_grant;
-  root_entry_t                        pipe_upd_root_rdata;
   node_word_t        [NUM_LEVELS-1:0] pipe_upd_node_rdata;
   res_word_t                          pipe_upd_res_rdata;
-  host_bucket_t      [ HOST_WAYS-1:0] pipe_upd_host_rdata;
+  host_bucket_t                       pipe_upd_host_rdata;
 
   // Allocator
   logic                               lpmupd_alloc_req_valid;
@@ -108,7 +107,6 @@ module tb_lpm_upd;
       .lpmupd_arb_host_valid      (lpmupd_arb_host_valid),
       .lpmupd_arb_host            (lpmupd_arb_host),
       .arb_lpmupd_host_grant      (arb_lpmupd_host_grant),
-      .pipe_upd_root_rdata        (pipe_upd_root_rdata),
       .pipe_upd_node_rdata        (pipe_upd_node_rdata),
       .pipe_upd_res_rdata         (pipe_upd_res_rdata),
       .pipe_upd_host_rdata        (pipe_upd_host_rdata),
@@ -166,7 +164,6 @@ module tb_lpm_upd;
       .lpmupd_arb_host_valid      (lpmupd_arb_host_valid),
       .lpmupd_arb_host            (lpmupd_arb_host),
       .arb_lpmupd_host_grant      (arb_lpmupd_host_grant),
-      .pipe_upd_root_rdata        (pipe_upd_root_rdata),
       .pipe_upd_node_rdata        (pipe_upd_node_rdata),
       .pipe_upd_res_rdata         (pipe_upd_res_rdata),
       .pipe_upd_host_rdata        (pipe_upd_host_rdata)

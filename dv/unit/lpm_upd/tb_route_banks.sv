@@ -36,14 +36,18 @@ module tb_route_banks
     input  host_acc_t [ HOST_WAYS-1:0] lpmupd_arb_host,
     output logic      [ HOST_WAYS-1:0] arb_lpmupd_host_grant,
 
-    output root_entry_t                   pipe_upd_root_rdata,
     output node_word_t   [NUM_LEVELS-1:0] pipe_upd_node_rdata,
     output res_word_t                     pipe_upd_res_rdata,
-    output host_bucket_t [ HOST_WAYS-1:0] pipe_upd_host_rdata
+    output host_bucket_t                  pipe_upd_host_rdata
 );
 
   localparam int RES_SLOTS = RES_WORDS * RES_LANES;
-  localparam longint WALK_LAST_OFFSET = longint'(PIPE_DEPTH) - 2;
+
+  // Interface timing, kept here rather than taken from the design package: a
+  // granted read shows its word two clocks later, and a walk ends in cycle 37.
+  localparam int READ_CLOCKS = 2;
+  localparam longint WALK_DONE_CYCLE = 37;
+  localparam longint WALK_LAST_OFFSET = WALK_DONE_CYCLE - 2;
 
   // Memories
   root_entry_t             root_mem       [ROOT_ENTRIES];
@@ -129,6 +133,27 @@ module tb_route_banks
     foreach (host_mem[w, i]) host_mem[w][i] = host_bucket_t'({$urandom, $urandom, $urandom});
   end
 
+  // Reads granted in the last READ_CLOCKS clocks, newest first, each with the
+  // word as it was when the read was granted
+  typedef struct {
+    logic [NUM_LEVELS-1:0]       node_valid;
+    node_word_t [NUM_LEVELS-1:0] node;
+    logic                        res_valid;
+    res_word_t                   res;
+    logic                        host_valid;
+    host_bucket_t                host;
+  } reads_t;
+
+  reads_t reads_in_flight[READ_CLOCKS];
+
+  // Noise over every bit of a bucket, so that a bucket taken in the wrong clock
+  // holds entries that look valid
+  function automatic host_bucket_t host_noise();
+    logic [$bits(host_bucket_t)+31:0] bits;
+    for (int i = 0; i < $bits(host_bucket_t); i += 32) bits[i+:32] = $urandom;
+    return host_bucket_t'(bits[$bits(host_bucket_t)-1:0]);
+  endfunction
+
   // Everything for cycle c is decided on the falling edge in cycle c, so the
   // clients see grants and read data before the rising edge that samples them.
   initial begin
@@ -144,17 +169,13 @@ module tb_route_banks
     arb_lpmupd_node_grant       = '0;
     arb_lpmupd_res_grant        = 1'b0;
     arb_lpmupd_host_grant       = '0;
-    pipe_upd_root_rdata         = '0;
     pipe_upd_node_rdata         = '0;
     pipe_upd_res_rdata          = '0;
     pipe_upd_host_rdata         = '0;
     walk                        = '{default: '0};
     walk_accepted               = 0;
     cycle                       = 0;
-    rdata_root_pending          = 0;
-    rdata_res_pending           = 0;
-    foreach (rdata_node_pending[l]) rdata_node_pending[l] = 0;
-    foreach (rdata_host_pending[w]) rdata_host_pending[w] = 0;
+    foreach (reads_in_flight[age]) reads_in_flight[age] = '{default: '0};
     forever begin
       @(negedge clk);
       cycle++;
@@ -163,49 +184,24 @@ module tb_route_banks
   end
 
   task automatic step();
-    bit root_read;
-    bit node_read[NUM_LEVELS];
-    bit res_read;
-    bit host_read[HOST_WAYS];
-    logic [ROOT_AW-1:0] root_addr;
-    logic [NODE_PTR_W-1:0] node_addr[NUM_LEVELS];
-    logic [RES_AW-1:0] res_addr;
-    logic [HOST_AW-1:0] host_addr[HOST_WAYS];
+    reads_t granted;
+    reads_t due;
 
-    root_read = 0;
-    res_read  = 0;
-    root_addr = '0;
-    res_addr  = '0;
-    foreach (node_read[l]) begin
-      node_read[l] = 0;
-      node_addr[l] = '0;
-    end
-    foreach (host_read[w]) begin
-      host_read[w] = 0;
-      host_addr[w] = '0;
-    end
+    granted = '{default: '0};
 
-    // Read data of the previous clock, or noise
-    pipe_upd_root_rdata = root_entry_t'({$urandom, $urandom});
+    // Read data granted READ_CLOCKS clocks ago, or noise
+    due = reads_in_flight[READ_CLOCKS-1];
+    for (int age = READ_CLOCKS - 1; age > 0; age--) begin
+      reads_in_flight[age] = reads_in_flight[age-1];
+    end
     pipe_upd_res_rdata  = res_word_t'({$urandom, $urandom, $urandom});
+    pipe_upd_host_rdata = host_noise();
     for (int l = 0; l < NUM_LEVELS; l++) begin
       pipe_upd_node_rdata[l] = node_word_t'({$urandom, $urandom, $urandom});
+      if (due.node_valid[l]) pipe_upd_node_rdata[l] = due.node[l];
     end
-    for (int w = 0; w < HOST_WAYS; w++) begin
-      pipe_upd_host_rdata[w] = host_bucket_t'({$urandom, $urandom, $urandom});
-    end
-    if (rdata_root_pending) pipe_upd_root_rdata = root_mem[rdata_root_addr];
-    for (int l = 0; l < NUM_LEVELS; l++) begin
-      if (rdata_node_pending[l]) pipe_upd_node_rdata[l] = node_mem[l][rdata_node_addr[l]];
-    end
-    if (rdata_res_pending) begin
-      for (int lane = 0; lane < RES_LANES; lane++) begin
-        pipe_upd_res_rdata[lane] = res_mem[int'(rdata_res_addr)*RES_LANES+lane];
-      end
-    end
-    for (int w = 0; w < HOST_WAYS; w++) begin
-      if (rdata_host_pending[w]) pipe_upd_host_rdata[w] = host_mem[w][rdata_host_addr[w]];
-    end
+    if (due.res_valid) pipe_upd_res_rdata = due.res;
+    if (due.host_valid) pipe_upd_host_rdata = due.host;
 
     // Lookups and the walk take their slots first
     root_busy = lookup_takes_slot();
@@ -215,24 +211,26 @@ module tb_route_banks
     walk_step();
 
     // Update clients get the idle slots, alternating on the shared banks
+    // The root bank has no read data port towards the engine
     arb_lpmupd_root_grant = lpmupd_arb_root_valid && !root_busy;
     if (arb_lpmupd_root_grant) begin
       if (lpmupd_arb_root.we) begin
         root_mem[lpmupd_arb_root.addr] = lpmupd_arb_root.wdata;
       end else begin
-        root_read = 1;
-        root_addr = lpmupd_arb_root.addr;
+        $error("root bank read by the route engine");
       end
     end
 
+    // Both host ways share one read data port
     for (int w = 0; w < HOST_WAYS; w++) begin
       arb_lpmupd_host_grant[w] = lpmupd_arb_host_valid[w] && !host_busy[w];
       if (arb_lpmupd_host_grant[w]) begin
         if (lpmupd_arb_host[w].we) begin
           host_mem[w][lpmupd_arb_host[w].addr] = lpmupd_arb_host[w].wdata;
         end else begin
-          host_read[w] = 1;
-          host_addr[w] = lpmupd_arb_host[w].addr;
+          if (granted.host_valid) $error("both host ways read in one clock");
+          granted.host_valid = 1;
+          granted.host = host_mem[w][lpmupd_arb_host[w].addr];
         end
       end
     end
@@ -246,8 +244,8 @@ module tb_route_banks
           node_mem[l][acc.addr] = acc.wdata;
           node_written_at[l][acc.addr] = cycle;
         end else begin
-          node_read[l] = 1;
-          node_addr[l] = acc.addr;
+          granted.node_valid[l] = 1;
+          granted.node[l] = node_mem[l][acc.addr];
         end
       end
     end
@@ -264,37 +262,19 @@ module tb_route_banks
           end
         end
       end else begin
-        res_read = 1;
-        res_addr = acc.addr;
+        granted.res_valid = 1;
+        for (int lane = 0; lane < RES_LANES; lane++) begin
+          granted.res[lane] = res_mem[int'(acc.addr)*RES_LANES+lane];
+        end
       end
     end
 
-    rdata_root_pending = root_read;
-    rdata_root_addr    = root_addr;
-    rdata_res_pending  = res_read;
-    rdata_res_addr     = res_addr;
-    foreach (node_read[l]) begin
-      rdata_node_pending[l] = node_read[l];
-      rdata_node_addr[l]    = node_addr[l];
-    end
-    foreach (host_read[w]) begin
-      rdata_host_pending[w] = host_read[w];
-      rdata_host_addr[w]    = host_addr[w];
-    end
+    reads_in_flight[0] = granted;
   endtask
-
-  bit                    rdata_root_pending;
-  logic [   ROOT_AW-1:0] rdata_root_addr;
-  bit                    rdata_node_pending [NUM_LEVELS];
-  logic [NODE_PTR_W-1:0] rdata_node_addr    [NUM_LEVELS];
-  bit                    rdata_res_pending;
-  logic [    RES_AW-1:0] rdata_res_addr;
-  bit                    rdata_host_pending [ HOST_WAYS];
-  logic [   HOST_AW-1:0] rdata_host_addr    [ HOST_WAYS];
 
   // Walk: the intake register holds it in cycle 0, the root is read in cycle
   // 0, the host buckets in cycle 1 and level L in cycle 2 + 2L. Each read is
-  // reported two clocks later, and done comes in cycle PIPE_DEPTH.
+  // reported two clocks later, and done comes in cycle WALK_DONE_CYCLE.
   task automatic walk_step();
     longint offset;
 
@@ -342,10 +322,10 @@ module tb_route_banks
       end
       if (offset == 1 && walk.req.len == 8'd128) begin
         walk_host_t host;
+        host = '0;
         foreach (host_busy[w]) host_busy[w] = 1;
         for (int w = 0; w < HOST_WAYS; w++) begin
-          host.addr[w]   = host_hash(walk.req.vrf, walk.req.addr, w[0]);
-          host.bucket[w] = host_mem[w][host.addr[w]];
+          host.addr[w] = host_hash(walk.req.vrf, walk.req.addr, w[0]);
         end
         add_report(cycle + 2, 2, '0, '0, host);
       end
