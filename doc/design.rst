@@ -158,7 +158,16 @@ the new entry written at its rank on an add and the removed one skipped on a
 delete. A result array may start in any lane, in its old place and in its new
 one, so a new result word can draw on two old words. The copy therefore keeps
 the last two old words it read and reads the next one only when the new word
-needs it. A copy of n words costs about n reads and n writes in its bank. The
+needs it.
+
+Read data reaches the engine ``UPD_READ_CLOCKS`` (2) clocks after the grant,
+because the pipe sends every update read data output from a flop. The copy
+follows each read with a delayed valid bit and shifts the word into its window
+in the clock the word arrives. It loads no request while a read is still more
+than one clock from its data. A write then finds its old words in the window,
+and a waiting read keeps a stable access word, whose unused write data also
+comes from the window. A copy of n words costs about n reads and n writes in
+its bank, and with every slot idle one node word takes five clocks. The
 single-word nodes and the one-slot result array of a new path go to their own
 banks at the same time, and the commit waits until every one of these writes
 has been performed. The engine assumes only that an array it reserves is
@@ -172,20 +181,24 @@ most 32).
 
 Host routes (``brl_lpm_host``) take only the two bucket addresses from the
 walk. The engine reads both buckets and compares them one entry per clock, so
-one comparator serves all eight entries. An add or delete then changes one
-entry of a bucket and writes the bucket back. The way-1 bucket is still held
-after the compare, and a way-0 bucket is read again with the entry merged in
-as the read data is registered. When both buckets are full, the search
-follows one path of at most ``MOVE_BOUND`` moves and keeps only the bucket
-index and slot of each step. The moves then run from the free end backwards.
-Each move reads the bucket the entry leaves, then the bucket it enters with
-the entry merged in, and writes that bucket. The old copy is overwritten only
-by the next move, which starts after the write of the new copy was performed,
-so the entry can be found at every clock. After reset the same module clears
-both host ways.
+one comparator serves all eight entries. It has at most one host read in
+flight, so the two ways are never read in the same clock and share one read
+data port (``pipe_upd_host_rdata`` carries the bucket of the way read). Every
+state that takes a bucket waits for a delayed valid bit, as the copy does, and
+``brl_lpm_upd_chk`` asserts that at most one way is read per clock. An add or
+delete then changes one entry of a bucket and writes the bucket back. The way-1
+bucket is still held after the compare, and a way-0 bucket is read again with
+the entry merged in as the read data is registered. When both buckets are full,
+the search follows one path of at most ``MOVE_BOUND`` moves and keeps only the
+bucket index and slot of each step. The moves then run from the free end
+backwards. Each move reads the bucket the entry leaves, then the bucket it
+enters with the entry merged in, and writes that bucket. The old copy is
+overwritten only by the next move, which starts after the write of the new copy
+was performed, so the entry can be found at every clock. After reset the same
+module clears both host ways.
 
-The route engine of the small build synthesizes to 22,549 cells with a worst
-setup slack of +587 ps at the slow corner (``make synth BUILD=small
+The route engine of the small build synthesizes to 22,264 cells with a worst
+setup slack of +460 ps at the slow corner (``make synth BUILD=small
 UNIT=brl_lpm_upd``), against a budget of 25,000 cells. We also ran that target
 once with the submodules kept apart (``SYNTH_KEEP_MODULES``), before the
 allocator client moved into ``brl_lpm_reserve``:
@@ -208,10 +221,13 @@ the engine keeps no path word it could re-read and no whole array, so we left
 the host compare at one entry per clock and did not serialize it further.
 
 ``unit_lpm_upd`` prints the mean clocks from accepting a command to its
-completion. Its bank model gives each slot to a lookup at random with the
-load set by ``+LOAD`` (80% by default), and its table is small. With seed 11
-on the small build it measured 123.9 clocks per trie command and 81.1 per host
-command at 80%, and 175.7 and 111.3 at 90%. The route command target of the
+completion. Its bank model gives each slot to a lookup at random with the load
+set by ``+LOAD`` (80% by default), and its table is small. It returns read data
+two clocks after the grant, as the word stood at the grant, and noise over
+every bit in any other clock, and it ends a walk in cycle 37. With seed 11 on
+the small build (``make test BUILD=small SEED=11``) it measured 130.3 clocks
+per trie command and 86.2 per host command at 80%, and 181.8 and 118.4 at 90%
+(the same bench binary run with ``+LOAD=90``). The route command target of the
 requirements is measured by ``perf_route_mix`` in ``make perf`` on the large
 build.
 
