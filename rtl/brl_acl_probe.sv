@@ -34,7 +34,7 @@ module brl_acl_probe
   localparam int GROUPS = NUM_TUPLES / GROUP_SIZE;
   localparam int STG_COMPARE = STG_ACL_ACC + 1;
   localparam int STG_RESULT = STG_ACL_ACC + 4;
-  localparam int DELAY_STAGES = STG_MERGE - STG_RESULT + 1;
+  localparam int DELAY_STAGES = STG_ACL_OUT - STG_RESULT + 1;
 
   typedef struct packed {
     logic [PRIO_W-1:0]   prio;

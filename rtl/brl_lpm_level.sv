@@ -16,7 +16,7 @@ module brl_lpm_level
     input logic                  access_valid,
     input logic [NODE_PTR_W-1:0] access_ptr,
 
-    // Granted update access
+    // Granted update access, read data UPD_READ_CLOCKS later
     input  logic       arb_valid,
     input  node_acc_t  arb_access,
     output node_word_t upd_rdata,
@@ -82,8 +82,6 @@ module brl_lpm_level
       .rdata(ram_rdata)
   );
 
-  assign upd_rdata = ram_rdata;
-
   // Read and search stages
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -101,6 +99,12 @@ module brl_lpm_level
     node_ptr_q  <= read_ptr_q;
     node_word_q <= ram_rdata;
   end
+
+  // Update reads return through the word register too, two clocks after the
+  // access, which keeps the macro outputs off the wires to brl_lpm_upd. No
+  // search sees that word, because the update took a clock in which no lookup
+  // or walk accessed this bank.
+  assign upd_rdata  = node_word_q;
 
   assign node_valid = node_valid_q;
   assign node_ptr   = node_ptr_q;

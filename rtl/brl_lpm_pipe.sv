@@ -27,11 +27,10 @@ module brl_lpm_pipe
     input logic      [ HOST_WAYS-1:0] arb_pipe_host_valid,
     input host_acc_t [ HOST_WAYS-1:0] arb_pipe_host,
 
-    // Bank read data for the update side
-    output root_entry_t                   pipe_upd_root_rdata,
+    // Bank read data for the update side, UPD_READ_CLOCKS after the access
     output node_word_t   [NUM_LEVELS-1:0] pipe_upd_node_rdata,
     output res_word_t                     pipe_upd_res_rdata,
-    output host_bucket_t [ HOST_WAYS-1:0] pipe_upd_host_rdata,
+    output host_bucket_t                  pipe_upd_host_rdata,
 
     // Walk reports
     output logic        pipe_lpmupd_walk_root_valid,
@@ -75,72 +74,86 @@ module brl_lpm_pipe
     best_t              best;
   } carry_t;
 
-  logic        [ HOST_WAYS-1:0][     HOST_AW-1:0] host_addr_d;
-  logic                                           host_lookup_d;
-  logic                                           host_walk_d;
-  logic        [       LEN_W:0]                   walk_levels;
-  carry_t                                         carry_d;
-  logic                                           root_enable;
-  logic                                           root_write;
-  logic        [   ROOT_AW-1:0]                   root_addr;
-  root_entry_t                                    root_rdata;
+  logic         [ HOST_WAYS-1:0][     HOST_AW-1:0] host_addr_d;
+  logic                                            host_lookup_d;
+  logic                                            host_walk_d;
+  logic         [       LEN_W:0]                   walk_levels;
+  carry_t                                          carry_d;
+  logic                                            root_enable;
+  logic                                            root_write;
+  logic         [   ROOT_AW-1:0]                   root_addr;
+  root_entry_t                                     root_rdata;
 
   // Cycle 1
-  logic                                           lookup_s1;
-  logic                                           walk_s1;
-  logic                                           root_read_s1;
-  logic                                           host_lookup_s1;
-  logic                                           host_walk_s1;
-  logic        [ HOST_WAYS-1:0][     HOST_AW-1:0] host_addr_s1;
-  logic        [     VRF_W-1:0]                   vrf_s1;
-  logic        [    ADDR_W-1:0]                   dst_s1;
-  carry_t                                         carry_s1;
+  logic                                            lookup_s1;
+  logic                                            walk_s1;
+  logic                                            root_read_s1;
+  logic                                            host_lookup_s1;
+  logic                                            host_walk_s1;
+  logic         [ HOST_WAYS-1:0][     HOST_AW-1:0] host_addr_s1;
+  logic         [     VRF_W-1:0]                   vrf_s1;
+  logic         [    ADDR_W-1:0]                   dst_s1;
+  carry_t                                          carry_s1;
 
   // Cycle 2
-  logic                                           lookup_s2;
-  logic                                           walk_s2;
-  logic                                           root_read_s2;
-  logic                                           host_lookup_s2;
-  logic                                           host_walk_s2;
-  logic        [ HOST_WAYS-1:0][     HOST_AW-1:0] host_addr_s2;
-  logic        [     VRF_W-1:0]                   vrf_s2;
-  logic        [    ADDR_W-1:0]                   dst_s2;
-  carry_t                                         carry_s2;
-  root_entry_t                                    root_s2;
-  carry_t                                         root_carry_s2;
+  logic                                            lookup_s2;
+  logic                                            walk_s2;
+  logic                                            root_read_s2;
+  logic                                            host_lookup_s2;
+  logic                                            host_walk_s2;
+  logic         [ HOST_WAYS-1:0][     HOST_AW-1:0] host_addr_s2;
+  logic         [     VRF_W-1:0]                   vrf_s2;
+  logic         [    ADDR_W-1:0]                   dst_s2;
+  carry_t                                          carry_s2;
+  root_entry_t                                     root_s2;
+  carry_t                                          root_carry_s2;
 
-  logic        [ HOST_WAYS-1:0][HOST_ENTRIES-1:0] host_match_s2;
-  logic        [      NH_W-1:0]                   host_nh_s2;
-  logic                                           host_hit_s2;
+  host_bucket_t [ HOST_WAYS-1:0]                   host_rdata;
+  logic         [ HOST_WAYS-1:0][HOST_ENTRIES-1:0] host_match_s2;
+  logic         [      NH_W-1:0]                   host_nh_s2;
+  logic                                            host_hit_s2;
 
   // Levels
-  logic        [NUM_LEVELS-1:0]                   node_access_valid;
-  logic        [NUM_LEVELS-1:0][  NODE_PTR_W-1:0] node_access_ptr;
-  logic        [NUM_LEVELS-1:0]                   walk_node_seen;
-  walk_node_t  [NUM_LEVELS-1:0]                   walk_node_report;
+  logic         [NUM_LEVELS-1:0]                   node_access_valid;
+  logic         [NUM_LEVELS-1:0][  NODE_PTR_W-1:0] node_access_ptr;
+  logic         [NUM_LEVELS-1:0]                   node_search_valid;
+  logic         [NUM_LEVELS-1:0]                   walk_node_seen;
+  walk_node_t   [NUM_LEVELS-1:0]                   walk_node_report;
 
-  // Cycle 34 and 35
-  logic                                           res_read_s34;
-  logic        [    RES_AW-1:0]                   res_addr_s34;
-  best_t                                          best_s34;
-  logic                                           lookup_s35;
-  logic                                           walk_s35;
-  logic        [     TAG_W-1:0]                   tag_s35;
-  logic                                           vrf_err_s35;
-  best_t                                          best_s35;
-  logic        [           1:0]                   res_lane_s35;
-  res_word_t                                      res_rdata;
-  logic                                           route_hit_s35;
-  logic        [      NH_W-1:0]                   route_nh_s35;
-  logic        [     LEN_W-1:0]                   route_len_s35;
+  // Cycles 34 to 36
+  best_t                                           best_s34;
+  logic                                            lookup_s35;
+  logic                                            walk_s35;
+  logic         [     TAG_W-1:0]                   tag_s35;
+  logic                                            vrf_err_s35;
+  best_t                                           best_s35;
+  logic                                            res_read_s35;
+  logic                                            lookup_s36;
+  logic                                            walk_s36;
+  logic         [     TAG_W-1:0]                   tag_s36;
+  logic                                            vrf_err_s36;
+  best_t                                           best_s36;
+  acl_result_t                                     acl_s36;
+  logic         [           1:0]                   res_lane_s36;
+  res_word_t                                       res_rdata;
+  logic                                            route_hit_s36;
+  logic         [      NH_W-1:0]                   route_nh_s36;
+  logic         [     LEN_W-1:0]                   route_len_s36;
 
-  logic                                           result_valid_q;
-  result_t                                        result_q;
-  logic                                           walk_done_q;
+  logic                                            result_valid_q;
+  result_t                                         result_q;
+  logic                                            walk_done_q;
+
+  // Update read data
+  logic                                            res_upd_read;
+  logic                                            res_upd_read_q;
+  res_word_t                                       res_upd_rdata_q;
+  logic                                            host_upd_way_q;
+  host_bucket_t                                    host_upd_rdata_q;
 
   // verilator lint_off UNUSEDSIGNAL
   // The ACL fields of the intake slot belong to brl_acl_probe.
-  logic                                           intake_unused;
+  logic                                            intake_unused;
   // verilator lint_on UNUSEDSIGNAL
 
   assign intake_unused = ^{
@@ -203,8 +216,6 @@ module brl_lpm_pipe
       .rdata(root_rdata)
   );
 
-  assign pipe_upd_root_rdata = root_rdata;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lookup_s1      <= 1'b0;
@@ -247,7 +258,7 @@ module brl_lpm_pipe
         .we   (~way_use & arb_pipe_host_valid[way] & arb_pipe_host[way].we),
         .addr (way_use ? host_addr_s1[way] : arb_pipe_host[way].addr),
         .wdata(arb_pipe_host[way].wdata),
-        .rdata(pipe_upd_host_rdata[way])
+        .rdata(host_rdata[way])
     );
   end
 
@@ -285,11 +296,11 @@ module brl_lpm_pipe
     host_nh_s2 = '0;
     for (int way = 0; way < HOST_WAYS; way++) begin
       for (int entry = 0; entry < HOST_ENTRIES; entry++) begin
-        host_match_s2[way][entry] = pipe_upd_host_rdata[way][entry].valid &
-            (pipe_upd_host_rdata[way][entry].vrf == vrf_s2) &
-            (pipe_upd_host_rdata[way][entry].addr == dst_s2);
+        host_match_s2[way][entry] = host_rdata[way][entry].valid &
+            (host_rdata[way][entry].vrf == vrf_s2) &
+            (host_rdata[way][entry].addr == dst_s2);
         if (host_match_s2[way][entry]) begin
-          host_nh_s2 = host_nh_s2 | pipe_upd_host_rdata[way][entry].nh;
+          host_nh_s2 = host_nh_s2 | host_rdata[way][entry].nh;
         end
       end
     end
@@ -297,7 +308,6 @@ module brl_lpm_pipe
 
   assign pipe_lpmupd_walk_host_valid = host_walk_s2;
   assign pipe_lpmupd_walk_host.addr = host_addr_s2;
-  assign pipe_lpmupd_walk_host.bucket = pipe_upd_host_rdata;
 
   // The host ways are read only for IPv6 lookups, so an IPv4 address that
   // aliases a host route never hits it. A host hit is final.
@@ -434,7 +444,8 @@ module brl_lpm_pipe
       end
     end
 
-    assign walk_node_seen[level]   = walk_search_q & node_valid;
+    assign node_search_valid[level] = node_valid;
+    assign walk_node_seen[level] = walk_search_q & node_search_valid[level];
     assign walk_node_report[level] = '{level: 4'(level), addr: node_ptr, word: node_word};
   end
 
@@ -448,35 +459,19 @@ module brl_lpm_pipe
     end
   end
 
-  // Cycle 34: result bank accessed
+  // Cycle 34: best match of the last level registered
 
-  assign best_s34         = g_level[NUM_LEVELS-1].best_next;
-  assign res_read_s34     = g_level[NUM_LEVELS-1].lookup_search_q & (best_s34.kind == BEST_SLOT);
-  assign res_addr_s34     = best_s34.value[RES_SLOT_W-1:2];
-  assign pipe_arb_res_use = res_read_s34;
-
-  brl_ram_lanes #(
-      .DEPTH     (RES_WORDS),
-      .LANES     (RES_LANES),
-      .LANE_WIDTH(NH_W)
-  ) u_result (
-      .clk    (clk),
-      .en     (res_read_s34 | arb_pipe_res_valid),
-      .lane_we(res_read_s34 ? '0 : arb_pipe_res.lane_we),
-      .addr   (res_read_s34 ? res_addr_s34 : arb_pipe_res.addr),
-      .wdata  (arb_pipe_res.wdata),
-      .rdata  (res_rdata)
-  );
-
-  assign pipe_upd_res_rdata = res_rdata;
+  assign best_s34 = g_level[NUM_LEVELS-1].best_next;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lookup_s35 <= 1'b0;
-      walk_s35   <= 1'b0;
+      lookup_s35   <= 1'b0;
+      walk_s35     <= 1'b0;
+      res_read_s35 <= 1'b0;
     end else begin
-      lookup_s35 <= g_level[NUM_LEVELS-1].lookup_search_q;
-      walk_s35   <= g_level[NUM_LEVELS-1].walk_search_q;
+      lookup_s35   <= g_level[NUM_LEVELS-1].lookup_search_q;
+      walk_s35     <= g_level[NUM_LEVELS-1].walk_search_q;
+      res_read_s35 <= g_level[NUM_LEVELS-1].lookup_search_q & (best_s34.kind == BEST_SLOT);
     end
   end
 
@@ -486,20 +481,54 @@ module brl_lpm_pipe
     best_s35    <= best_s34;
   end
 
-  // Cycle 35: lane select and merge
+  // Cycle 35: result bank accessed
 
-  assign res_lane_s35 = best_s35.value[1:0];
+  assign pipe_arb_res_use = res_read_s35;
+
+  brl_ram_lanes #(
+      .DEPTH     (RES_WORDS),
+      .LANES     (RES_LANES),
+      .LANE_WIDTH(NH_W)
+  ) u_result (
+      .clk    (clk),
+      .en     (res_read_s35 | arb_pipe_res_valid),
+      .lane_we(res_read_s35 ? '0 : arb_pipe_res.lane_we),
+      .addr   (res_read_s35 ? best_s35.value[RES_SLOT_W-1:2] : arb_pipe_res.addr),
+      .wdata  (arb_pipe_res.wdata),
+      .rdata  (res_rdata)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_s36 <= 1'b0;
+      walk_s36   <= 1'b0;
+    end else begin
+      lookup_s36 <= lookup_s35;
+      walk_s36   <= walk_s35;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tag_s36     <= tag_s35;
+    vrf_err_s36 <= vrf_err_s35;
+    best_s36    <= best_s35;
+    acl_s36     <= probe_pipe_result;
+  end
+
+  // Cycle 36: lane select and merge
+
+  assign res_lane_s36 = best_s36.value[1:0];
 
   always_comb begin
-    route_hit_s35 = 1'b1;
-    route_len_s35 = best_s35.len;
-    unique case (best_s35.kind)
-      BEST_SLOT: route_nh_s35 = res_rdata[res_lane_s35];
-      BEST_DEFAULT, BEST_HOST: route_nh_s35 = best_s35.value[NH_W-1:0];
+    route_hit_s36 = 1'b1;
+    route_len_s36 = best_s36.len;
+    unique case (best_s36.kind)
+      BEST_SLOT: route_nh_s36 = res_rdata[res_lane_s36];
+      BEST_DEFAULT, BEST_HOST: route_nh_s36 = best_s36.value[NH_W-1:0];
       default: begin
-        route_hit_s35 = 1'b0;
-        route_nh_s35  = '0;
-        route_len_s35 = '0;
+        route_hit_s36 = 1'b0;
+        route_nh_s36  = '0;
+        route_len_s36 = '0;
       end
     endcase
   end
@@ -509,24 +538,54 @@ module brl_lpm_pipe
       result_valid_q <= 1'b0;
       walk_done_q    <= 1'b0;
     end else begin
-      result_valid_q <= lookup_s35;
-      walk_done_q    <= walk_s35;
+      result_valid_q <= lookup_s36;
+      walk_done_q    <= walk_s36;
     end
   end
 
   always_ff @(posedge clk) begin
-    result_q.tag       <= tag_s35;
-    result_q.route_hit <= route_hit_s35;
-    result_q.nh        <= route_nh_s35;
-    result_q.len       <= route_len_s35;
-    result_q.acl_hit   <= probe_pipe_result.acl_hit;
-    result_q.rule      <= probe_pipe_result.rule;
-    result_q.action    <= probe_pipe_result.action;
-    result_q.error     <= vrf_err_s35;
+    result_q.tag       <= tag_s36;
+    result_q.route_hit <= route_hit_s36;
+    result_q.nh        <= route_nh_s36;
+    result_q.len       <= route_len_s36;
+    result_q.acl_hit   <= acl_s36.acl_hit;
+    result_q.rule      <= acl_s36.rule;
+    result_q.action    <= acl_s36.action;
+    result_q.error     <= vrf_err_s36;
   end
 
   assign pipe_key_result_valid = result_valid_q;
   assign pipe_key_result       = result_q;
   assign pipe_lpmupd_walk_done = walk_done_q;
+
+  // Update read data
+
+  assign res_upd_read          = arb_pipe_res_valid & ~|arb_pipe_res.lane_we;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      res_upd_read_q <= 1'b0;
+      host_upd_way_q <= 1'b0;
+    end else begin
+      res_upd_read_q <= res_upd_read;
+      host_upd_way_q <= arb_pipe_host_valid[1] & ~arb_pipe_host[1].we;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (res_upd_read_q) begin
+      res_upd_rdata_q <= res_rdata;
+    end
+  end
+
+  // We load the host register in every clock, so it holds a bucket only in
+  // the clock it is due, to save an enable mux on each of its bits. brl_lpm_upd
+  // reads one way per clock, and way 0 is taken unless way 1 was read.
+  always_ff @(posedge clk) begin
+    host_upd_rdata_q <= host_upd_way_q ? host_rdata[1] : host_rdata[0];
+  end
+
+  assign pipe_upd_res_rdata  = res_upd_rdata_q;
+  assign pipe_upd_host_rdata = host_upd_rdata_q;
 
 endmodule

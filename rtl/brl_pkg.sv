@@ -117,10 +117,19 @@ package brl_pkg;
   localparam int STG_HOST_ACC = 1;
   localparam int STG_ACL_ACC = 1;
   localparam int STG_LVL0_ACC = 2;
-  localparam int STG_RES_ACC = STG_LVL0_ACC + 2 * NUM_LEVELS;
+  // The best slot of the last level is registered for one clock before it
+  // addresses the result bank, because the result lanes are placed too far
+  // from the level-15 search for both to fit one clock.
+  localparam int STG_RES_ACC = STG_LVL0_ACC + 2 * NUM_LEVELS + 1;
   localparam int STG_MERGE = STG_RES_ACC + 1;
+  // brl_acl_probe presents its result one clock before the merge, which
+  // registers it on arrival
+  localparam int STG_ACL_OUT = STG_MERGE - 1;
   localparam int PIPE_DEPTH = STG_MERGE + 1;
   localparam int LOOKUP_LATENCY = PIPE_DEPTH + 1;
+  // A route bank read granted to brl_lpm_upd in cycle n has its data on the
+  // pipe's read data output in cycle n + UPD_READ_CLOCKS
+  localparam int UPD_READ_CLOCKS = 2;
   localparam int RESULT_FIFO_DEPTH = PIPE_DEPTH + 4;
   localparam int QUARANTINE_CLOCKS = PIPE_DEPTH + 2;
   localparam int BUBBLE_PERIOD = 32;
@@ -262,10 +271,7 @@ package brl_pkg;
     node_word_t            word;
   } walk_node_t;
 
-  typedef struct packed {
-    logic [HOST_WAYS-1:0][HOST_AW-1:0] addr;
-    host_bucket_t [HOST_WAYS-1:0]      bucket;
-  } walk_host_t;
+  typedef struct packed {logic [HOST_WAYS-1:0][HOST_AW-1:0] addr;} walk_host_t;
 
   // Update-side bank accesses. A read is an access with no write enable.
   typedef struct packed {

@@ -122,11 +122,11 @@ module brl_top
   logic              [ HOST_WAYS-1:0]      arb_pipe_host_valid;
   logic              [NUM_TUPLES-1:0][1:0] arb_probe_acl_valid;
 
-  // Bank read data, one clock after the access
-  root_entry_t                             pipe_upd_root_rdata;
+  // Bank read data, UPD_READ_CLOCKS after the access on the route banks and
+  // one clock after it on the ACL banks
   node_word_t        [NUM_LEVELS-1:0]      pipe_upd_node_rdata;
   res_word_t                               pipe_upd_res_rdata;
-  host_bucket_t      [ HOST_WAYS-1:0]      pipe_upd_host_rdata;
+  host_bucket_t                            pipe_upd_host_rdata;
   acl_bucket_t       [NUM_TUPLES-1:0][1:0] probe_aclupd_rdata;
 
   // Intake bubble
@@ -336,7 +336,6 @@ module brl_top
       .arb_pipe_res               (lpmupd_arb_res),
       .arb_pipe_host_valid        (arb_pipe_host_valid),
       .arb_pipe_host              (lpmupd_arb_host),
-      .pipe_upd_root_rdata        (pipe_upd_root_rdata),
       .pipe_upd_node_rdata        (pipe_upd_node_rdata),
       .pipe_upd_res_rdata         (pipe_upd_res_rdata),
       .pipe_upd_host_rdata        (pipe_upd_host_rdata),
@@ -397,7 +396,6 @@ module brl_top
       .lpmupd_arb_host_valid      (lpmupd_arb_host_valid),
       .lpmupd_arb_host            (lpmupd_arb_host),
       .arb_lpmupd_host_grant      (arb_lpmupd_host_grant),
-      .pipe_upd_root_rdata        (pipe_upd_root_rdata),
       .pipe_upd_node_rdata        (pipe_upd_node_rdata),
       .pipe_upd_res_rdata         (pipe_upd_res_rdata),
       .pipe_upd_host_rdata        (pipe_upd_host_rdata),

@@ -16,7 +16,7 @@ module brl_acl_move_formal
     input logic    [KEY_BITS-1:0] watch_key
 );
 
-  localparam int RESULT_STAGE = STG_MERGE;
+  localparam int RESULT_STAGE = STG_ACL_OUT;
   localparam int KEYS = 2 ** KEY_BITS;
 
   logic                              rst_n;

@@ -25,15 +25,15 @@ module brl_acl_move_chk
   // or the watched rule is gone from both versions. Its liveness per version
   // follows the completions, and at a flip the new inactive version takes the
   // active one, which cleanup copies before the next command.
-  acl_cmd_t               open_queue   [$];
-  acl_cmd_t               open_cmd;
-  logic                   watch_valid;
-  acl_cmd_t               watch_cmd;
-  logic                   version_q;
-  logic     [        1:0] live_q;
-  acl_key_t               lookup_key;
-  logic                   lookup_match;
-  logic     [STG_MERGE:1] expect_q;
+  acl_cmd_t                 open_queue   [$];
+  acl_cmd_t                 open_cmd;
+  logic                     watch_valid;
+  acl_cmd_t                 watch_cmd;
+  logic                     version_q;
+  logic     [          1:0] live_q;
+  acl_key_t                 lookup_key;
+  logic                     lookup_match;
+  logic     [STG_ACL_OUT:1] expect_q;
 
   function automatic logic same_rule(input acl_cmd_t a, input acl_cmd_t b);
     return a.tuple == b.tuple && acl_apply_mask(a.key, a.mask) == acl_apply_mask(b.key, b.mask);
@@ -95,17 +95,17 @@ module brl_acl_move_chk
     if (!rst_sync_n) begin
       expect_q <= '0;
     end else begin
-      expect_q <= {expect_q[STG_MERGE-1:1], lookup_match};
+      expect_q <= {expect_q[STG_ACL_OUT-1:1], lookup_match};
     end
   end
 
   // A live rule matches at every clock, whatever moves it
   live_rule_matches :
-  assert property (expect_q[STG_MERGE] |-> probe_pipe_result.acl_hit);
+  assert property (expect_q[STG_ACL_OUT] |-> probe_pipe_result.acl_hit);
 
   // Cover points
   cov_live_rule_checked :
-  cover property (expect_q[STG_MERGE]);
+  cover property (expect_q[STG_ACL_OUT]);
 
 endmodule
 

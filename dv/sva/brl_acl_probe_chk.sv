@@ -27,13 +27,13 @@ module brl_acl_probe_chk
 );
 
   // Intake history
-  logic [STG_MERGE-1:0] probe_history_q;
+  logic [STG_ACL_OUT-1:0] probe_history_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       probe_history_q <= '0;
     end else begin
-      probe_history_q <= {probe_history_q[STG_MERGE-2:0], probe_valid_s0};
+      probe_history_q <= {probe_history_q[STG_ACL_OUT-2:0], probe_valid_s0};
     end
   end
 
@@ -207,7 +207,7 @@ module brl_acl_probe_chk
   result_known :
   assert property (!$isunknown(probe_pipe_result));
   hit_from_probed_lookup :
-  assert property (probe_pipe_result.acl_hit |-> probe_history_q[STG_MERGE-1]);
+  assert property (probe_pipe_result.acl_hit |-> probe_history_q[STG_ACL_OUT-1]);
   miss_format :
   assert property (!probe_pipe_result.acl_hit |->
       probe_pipe_result.rule == '0 && probe_pipe_result.action == cmd_default_action);

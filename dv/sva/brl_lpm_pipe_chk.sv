@@ -19,6 +19,7 @@ module brl_lpm_pipe_chk
     input node_acc_t [NUM_LEVELS-1:0] arb_pipe_node,
     input logic                       arb_pipe_res_valid,
     input logic      [ HOST_WAYS-1:0] arb_pipe_host_valid,
+    input host_acc_t [ HOST_WAYS-1:0] arb_pipe_host,
 
     input logic                                        pipe_lpmupd_walk_root_valid,
     input logic                                        pipe_lpmupd_walk_node_valid,
@@ -26,9 +27,10 @@ module brl_lpm_pipe_chk
     input logic                                        pipe_lpmupd_walk_host_valid,
     input logic                                        pipe_lpmupd_walk_done,
     input logic       [NUM_LEVELS-1:0]                 walk_node_seen,
+    input logic       [NUM_LEVELS-1:0]                 node_search_valid,
     input logic       [NUM_LEVELS-1:0][NODE_PTR_W-1:0] node_access_ptr,
     input logic                                        host_hit_s2,
-    input logic       [           1:0]                 res_lane_s35,
+    input logic       [           1:0]                 res_lane_s36,
 
     input logic    pipe_key_result_valid,
     input result_t pipe_key_result
@@ -138,6 +140,34 @@ module brl_lpm_pipe_chk
     end
   end
 
+  // Update reads
+  // A node read returns through the level's word register, which no search
+  // may read in that clock
+  logic [UPD_READ_CLOCKS:1][NUM_LEVELS-1:0] node_read_age;
+  logic [NUM_LEVELS-1:0] node_read;
+  logic [HOST_WAYS-1:0] host_read;
+
+  for (genvar level = 0; level < NUM_LEVELS; level++) begin : g_node_read
+    assign node_read[level] = arb_pipe_node_valid[level] & ~arb_pipe_node[level].we;
+  end
+
+  for (genvar way = 0; way < HOST_WAYS; way++) begin : g_host_read
+    assign host_read[way] = arb_pipe_host_valid[way] & ~arb_pipe_host[way].we;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      node_read_age <= '0;
+    end else begin
+      node_read_age <= {node_read_age[UPD_READ_CLOCKS-1:1], node_read};
+    end
+  end
+
+  node_read_unseen :
+  assert property ((node_read_age[UPD_READ_CLOCKS] & node_search_valid) == '0);
+  host_read_one_way :
+  assert property ($onehot0(host_read));
+
   // Host hits
   host_hit_only_v6 :
   assert property (host_hit_s2 |-> v6_lookup_age[STG_HOST_ACC+1]);
@@ -182,7 +212,7 @@ module brl_lpm_pipe_chk
   cov_walk_host :
   cover property (pipe_lpmupd_walk_host_valid);
   cov_res_lane_3 :
-  cover property (res_read_q && res_lane_s35 == 2'd3);
+  cover property (res_read_q && res_lane_s36 == 2'd3);
 
 endmodule
 

@@ -7,7 +7,7 @@ module tb_acl_upd;
 
   localparam int KEY_W = $bits(acl_key_t);
   localparam int SLOTS_PER_TUPLE = 2 * ACL_BUCKETS * ACL_ENTRIES;
-  localparam int RESULT_DELAY = STG_MERGE + 1;
+  localparam int RESULT_DELAY = STG_ACL_OUT + 1;
   localparam logic [ACTION_W-1:0] DEFAULT_ACTION = 4'hE;
   localparam int INSERT_TARGET = 200;
   localparam int CMD_TIMEOUT = 200000;

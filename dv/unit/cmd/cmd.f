@@ -9,5 +9,6 @@ rtl/brl_fifo.sv
 rtl/brl_cmd_regs.sv
 rtl/brl_cmd.sv
 dv/sva/brl_cmd_chk.sv
+dv/ref/brl_ref_pkg.sv
 dv/unit/cmd/tb_cmd.sv
 --top-module tb_cmd

@@ -797,8 +797,8 @@ module tb_cmd;
       expect_read(ADDR_ID, 32'h4252_4C4D);
       expect_read(ADDR_VERSION, 32'h0001_0000);
       expect_read(ADDR_BUILD0, {7'b0, 1'(BUILD_LARGE), 8'(NUM_TUPLES), 16'(NUM_VRF)});
-      expect_read(ADDR_BUILD1, {
-                  8'($clog2(RES_WORDS)), 8'($clog2(ACL_BUCKETS)), 8'($clog2(HOST_BUCKETS)), 8'd37});
+      expect_read(ADDR_BUILD1, {8'($clog2(RES_WORDS)), 8'($clog2(ACL_BUCKETS)),
+                                8'($clog2(HOST_BUCKETS)), 8'(brl_ref_pkg::LOOKUP_LATENCY)});
       foreach (unmapped[i]) expect_read(unmapped[i], '0);
 
       // Status bits

@@ -12,4 +12,5 @@ dv/sva/brl_fifo_chk.sv
 dv/sva/brl_key_fifo_chk.sv
 dv/sva/brl_key_chk.sv
 dv/sva/brl_slot_arb_chk.sv
+dv/ref/brl_ref_pkg.sv
 dv/unit/keyarb/tb_keyarb.sv

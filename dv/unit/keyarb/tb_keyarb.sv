@@ -18,6 +18,7 @@ module tb_keyarb;
   localparam int MAX_WAIT = 200;
   localparam int MAX_CYCLES = 200_000;
   localparam int WIDE_W = 2048;
+  localparam int EXPECTED_LATENCY = brl_ref_pkg::LOOKUP_LATENCY;
 
   typedef enum int {
     MODE_RANDOM,
@@ -325,7 +326,7 @@ module tb_keyarb;
       if (arb_key_bubble) bubbles_seen++;
 
       // Result order, contents and timing
-      if (res_valid !== (pending.size() > 0 && cycle >= pending[0].accept_cycle + LOOKUP_LATENCY))
+      if (res_valid !== (pending.size() > 0 && cycle >= pending[0].accept_cycle + EXPECTED_LATENCY))
         fail("result valid at the wrong time");
       if (res_valid && pending.size() > 0) begin
         result_t want;
@@ -335,7 +336,7 @@ module tb_keyarb;
       end
       if (result_take && pending.size() > 0) begin
         if ((mode == MODE_FULL_RATE || mode == MODE_SATURATE)
-          && cycle - pending[0].accept_cycle != LOOKUP_LATENCY)
+          && cycle - pending[0].accept_cycle != EXPECTED_LATENCY)
           fail($sformatf("latency %0d", cycle - pending[0].accept_cycle));
         void'(pending.pop_front());
         results_taken++;
@@ -389,7 +390,7 @@ module tb_keyarb;
         if (lookup_accept) window_accepts++;
         if (result_take) window_results++;
       end
-      if (mode == MODE_SATURATE && cycle - mode_start >= 32 + LOOKUP_LATENCY) begin
+      if (mode == MODE_SATURATE && cycle - mode_start >= 32 + EXPECTED_LATENCY) begin
         if ($countones(accept_history) < BUBBLE_PERIOD - 1)
           fail($sformatf("%0d lookups in 32 clocks", $countones(accept_history)));
         if ($countones(result_history) < BUBBLE_PERIOD - 1)

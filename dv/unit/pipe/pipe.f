@@ -7,5 +7,6 @@ rtl/brl_ram_lanes.sv
 rtl/brl_lpm_level.sv
 rtl/brl_lpm_pipe.sv
 dv/sva/brl_lpm_pipe_chk.sv
+dv/ref/brl_ref_pkg.sv
 dv/unit/pipe/tb_pipe_pkg.sv
 dv/unit/pipe/tb_pipe.sv

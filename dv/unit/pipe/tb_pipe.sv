@@ -30,10 +30,9 @@ module tb_pipe;
   res_acc_t                      arb_pipe_res;
   logic         [ HOST_WAYS-1:0] arb_pipe_host_valid;
   host_acc_t    [ HOST_WAYS-1:0] arb_pipe_host;
-  root_entry_t                   pipe_upd_root_rdata;
   node_word_t   [NUM_LEVELS-1:0] pipe_upd_node_rdata;
   res_word_t                     pipe_upd_res_rdata;
-  host_bucket_t [ HOST_WAYS-1:0] pipe_upd_host_rdata;
+  host_bucket_t                  pipe_upd_host_rdata;
   logic                          pipe_lpmupd_walk_root_valid;
   root_entry_t                   pipe_lpmupd_walk_root;
   logic                          pipe_lpmupd_walk_node_valid;
@@ -54,6 +53,7 @@ module tb_pipe;
   res_acc_t                      res_req;
   logic         [ HOST_WAYS-1:0] host_req_valid;
   host_acc_t    [ HOST_WAYS-1:0] host_req;
+  logic                          host_read_blocked;
 
   // ACL result for each cycle, ahead of the lookup that merges it
   acl_result_t                   acl_ring                    [RING];
@@ -64,7 +64,10 @@ module tb_pipe;
   assign arb_pipe_node       = node_req;
   assign arb_pipe_res_valid  = rst_n & res_req_valid & ~pipe_arb_res_use;
   assign arb_pipe_res        = res_req;
-  assign arb_pipe_host_valid = {HOST_WAYS{rst_n}} & host_req_valid & ~pipe_arb_host_use;
+  // brl_lpm_upd reads one host way per clock, so a read of way 1 waits for one of way 0
+  assign host_read_blocked = host_req_valid[0] & ~host_req[0].we & ~host_req[1].we;
+  assign arb_pipe_host_valid = {HOST_WAYS{rst_n}} & host_req_valid & ~pipe_arb_host_use &
+      ~{host_read_blocked, 1'b0};
   assign arb_pipe_host       = host_req;
   assign probe_pipe_result   = acl_ring[cycle%RING];
 
@@ -84,7 +87,6 @@ module tb_pipe;
       .arb_pipe_res               (arb_pipe_res),
       .arb_pipe_host_valid        (arb_pipe_host_valid),
       .arb_pipe_host              (arb_pipe_host),
-      .pipe_upd_root_rdata        (pipe_upd_root_rdata),
       .pipe_upd_node_rdata        (pipe_upd_node_rdata),
       .pipe_upd_res_rdata         (pipe_upd_res_rdata),
       .pipe_upd_host_rdata        (pipe_upd_host_rdata),
@@ -114,20 +116,12 @@ module tb_pipe;
   end
 
   initial begin : update_clients
-    logic                          root_check;
-    root_entry_t                   root_expect;
-    logic         [NUM_LEVELS-1:0] node_check;
-    node_word_t                    node_expect [NUM_LEVELS];
-    logic                          res_check;
-    res_word_t                     res_expect;
-    logic         [ RES_LANES-1:0] res_known;
-    logic         [ HOST_WAYS-1:0] host_check;
-    host_bucket_t                  host_expect [ HOST_WAYS];
+    // Expected read data by the cycle it is due
+    node_word_t                  node_expect[NUM_LEVELS][int];
+    res_word_t                   res_expect [    int];
+    logic       [RES_LANES-1:0]  res_known  [    int];
+    host_bucket_t                host_expect[    int];
 
-    root_check = 1'b0;
-    node_check = '0;
-    res_check  = 1'b0;
-    host_check = '0;
     forever begin
       @(posedge clk);
       if (!rst_n) begin
@@ -135,82 +129,74 @@ module tb_pipe;
         node_req_valid <= '0;
         res_req_valid  <= 1'b0;
         host_req_valid <= '0;
-        root_check = 1'b0;
-        node_check = '0;
-        res_check  = 1'b0;
-        host_check = '0;
+        foreach (node_expect[level]) node_expect[level].delete();
+        res_expect.delete();
+        res_known.delete();
+        host_expect.delete();
         continue;
       end
 
-      // Read data of last cycle's reads
-      if (root_check) begin
-        m.checked_reads++;
-        if (pipe_upd_root_rdata != root_expect) m.fail("root read data");
-      end
+      // Read data due in this cycle
       for (int level = 0; level < NUM_LEVELS; level++) begin
-        if (node_check[level]) begin
+        if (node_expect[level].exists(cycle)) begin
           m.checked_reads++;
-          if (pipe_upd_node_rdata[level] != node_expect[level]) begin
+          if (pipe_upd_node_rdata[level] != node_expect[level][cycle]) begin
             m.fail($sformatf("level %0d read data", level));
           end
+          node_expect[level].delete(cycle);
         end
       end
-      if (res_check) begin
+      if (res_expect.exists(cycle)) begin
         m.checked_reads++;
         for (int lane = 0; lane < RES_LANES; lane++) begin
-          if (res_known[lane] && pipe_upd_res_rdata[lane] != res_expect[lane]) begin
+          if (res_known[cycle][lane] && pipe_upd_res_rdata[lane] != res_expect[cycle][lane]) begin
             m.fail($sformatf("result lane %0d read data", lane));
           end
         end
+        res_expect.delete(cycle);
+        res_known.delete(cycle);
       end
-      for (int way = 0; way < HOST_WAYS; way++) begin
-        if (host_check[way]) begin
-          m.checked_reads++;
-          if (pipe_upd_host_rdata[way] != host_expect[way]) m.fail("host read data");
-        end
+      if (host_expect.exists(cycle)) begin
+        m.checked_reads++;
+        if (pipe_upd_host_rdata != host_expect[cycle]) m.fail("host read data");
+        host_expect.delete(cycle);
       end
 
       // Accesses performed at this edge
-      root_check = 1'b0;
-      if (arb_pipe_root_valid) begin
-        if (root_req.we) begin
-          m.root_image[int'(root_req.addr)] = root_req.wdata;
-        end else if (m.root_image.exists(int'(root_req.addr))) begin
-          root_check  = 1'b1;
-          root_expect = m.root_image[int'(root_req.addr)];
-        end
+      if (arb_pipe_root_valid && root_req.we) begin
+        m.root_image[int'(root_req.addr)] = root_req.wdata;
       end
       for (int level = 0; level < NUM_LEVELS; level++) begin
-        node_check[level] = 1'b0;
         if (arb_pipe_node_valid[level]) begin
           automatic int addr = int'(node_req[level].addr);
           if (node_req[level].we) begin
             m.node_image[level][addr] = node_req[level].wdata;
           end else if (m.node_image[level].exists(addr)) begin
-            node_check[level]  = 1'b1;
-            node_expect[level] = m.node_image[level][addr];
+            node_expect[level][cycle+READ_CLOCKS] = m.node_image[level][addr];
           end
         end
       end
-      res_check = 1'b0;
       if (arb_pipe_res_valid) begin
+        res_word_t            expect_word;
+        logic [RES_LANES-1:0] known;
         for (int lane = 0; lane < RES_LANES; lane++) begin
           automatic int slot = 4 * int'(res_req.addr) + lane;
           if (res_req.lane_we[lane]) m.slot_image[slot] = res_req.wdata[lane];
-          res_known[lane]  = m.slot_image.exists(slot);
-          res_expect[lane] = res_known[lane] ? m.slot_image[slot] : '0;
+          known[lane]       = m.slot_image.exists(slot);
+          expect_word[lane] = known[lane] ? m.slot_image[slot] : '0;
         end
-        res_check = res_req.lane_we == '0;
+        if (res_req.lane_we == '0) begin
+          res_expect[cycle+READ_CLOCKS] = expect_word;
+          res_known[cycle+READ_CLOCKS]  = known;
+        end
       end
       for (int way = 0; way < HOST_WAYS; way++) begin
-        host_check[way] = 1'b0;
         if (arb_pipe_host_valid[way]) begin
           automatic int bucket = int'(host_req[way].addr);
           if (host_req[way].we) begin
             m.host_image[way][bucket] = host_req[way].wdata;
           end else if (m.host_image[way].exists(bucket)) begin
-            host_check[way]  = 1'b1;
-            host_expect[way] = m.host_image[way][bucket];
+            host_expect[cycle+READ_CLOCKS] = m.host_image[way][bucket];
           end
         end
       end
@@ -256,7 +242,7 @@ module tb_pipe;
       @(posedge clk);
       key_pipe_intake <= entry;
       m.expect_entry(entry, cycle + 1, acl);
-      acl_ring[(cycle+1+STG_MERGE)%RING] = acl;
+      acl_ring[(cycle+1+STG_ACL_OUT)%RING] = acl;
     endtask
 
     static task automatic drive_idle();
@@ -266,7 +252,7 @@ module tb_pipe;
 
     static task automatic drain();
       int waited = 0;
-      repeat (PIPE_DEPTH + 4) drive_idle();
+      repeat (RESULT_DELAY + 4) drive_idle();
       while (!clients_idle()) begin
         drive_idle();
         waited++;
@@ -322,7 +308,7 @@ module tb_pipe;
         if (pick < idle_percent) begin
           drive_idle();
           if ($urandom_range(0, 1) == 0) m.queue_scratch_access();
-        end else if (pick < idle_percent + walk_percent && cycle > last_walk_cycle + PIPE_DEPTH) begin
+        end else if (pick < idle_percent + walk_percent && cycle > last_walk_cycle + RESULT_DELAY) begin
           // brl_lpm_upd keeps one walk in flight
           last_walk_cycle = cycle;
           drive_entry(m.random_walk());
@@ -369,7 +355,7 @@ module tb_pipe;
     required_lengths = '{0, 1, 4, 5, 32, 64, 128};
     if (!$value$plusargs("SEED=%d", seed)) seed = 11;
     void'($urandom(seed));
-    last_walk_cycle = -PIPE_DEPTH;
+    last_walk_cycle = -RESULT_DELAY;
     foreach (acl_ring[i]) acl_ring[i] = '0;
     key_pipe_intake = '0;
     rst_n = 1'b0;

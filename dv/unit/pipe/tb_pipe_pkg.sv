@@ -9,6 +9,11 @@ package tb_pipe_pkg;
   localparam logic [VRF_W-1:0] DECOY_VRF = 12;
   localparam logic [NH_W-1:0] POISON_NH = '1;
 
+  // Expected timing. The intake register is the first clock of the lookup
+  // latency, so the pipe presents a result one clock before the block does.
+  localparam int RESULT_DELAY = brl_ref_pkg::LOOKUP_LATENCY - 1;
+  localparam int READ_CLOCKS = brl_ref_pkg::UPD_READ_CLOCKS;
+
   typedef struct {
     logic [VRF_W-1:0]  vrf;
     logic              fam;
@@ -645,19 +650,18 @@ package tb_pipe_pkg;
             end
           end
         end
-        expect_result[start+PIPE_DEPTH] = result;
+        expect_result[start+RESULT_DELAY] = result;
       end
 
       if (entry.walk) begin
         root_entry_t root;
         root = root_image[root_index(entry.req.vrf, entry.req.fam)];
         expect_walk_root[start+STG_LVL0_ACC] = root;
-        expect_walk_done[start+PIPE_DEPTH] = 1'b1;
+        expect_walk_done[start+RESULT_DELAY] = 1'b1;
         if (int'(entry.walk_len) == ADDR_W) begin
           walk_host_t host;
           for (int way = 0; way < HOST_WAYS; way++) begin
-            host.addr[way]   = host_hash(entry.req.vrf, entry.req.dst, 1'(way));
-            host.bucket[way] = host_image[way][int'(host.addr[way])];
+            host.addr[way] = host_hash(entry.req.vrf, entry.req.dst, 1'(way));
           end
           expect_walk_host[start+STG_HOST_ACC+1] = host;
         end else begin
@@ -709,7 +713,7 @@ package tb_pipe_pkg;
         input logic host_valid, input walk_host_t host, input logic walk_done);
       if (result_valid) begin
         if (!expect_result.exists(now)) begin
-          fail("result with no lookup 36 cycles before");
+          fail($sformatf("result with no lookup %0d cycles before", RESULT_DELAY));
         end else begin
           expect_t want;
           want = expect_result[now];
@@ -758,7 +762,7 @@ package tb_pipe_pkg;
       if (host_valid != expect_walk_host.exists(now)) begin
         fail("walk host report at the wrong cycle");
       end else if (host_valid && host != expect_walk_host[now]) begin
-        fail("walk host buckets");
+        fail("walk host addresses");
       end
       expect_walk_host.delete(now);
 

@@ -702,7 +702,7 @@ module tb_probe;
       acl_key_t key;
       logic     version;
 
-      // Result of the lookup that entered intake STG_MERGE clocks ago
+      // Result of the lookup that entered intake STG_ACL_OUT clocks ago
       want = expected[int'(cycle%RING)];
       checks++;
       if (probe_pipe_result.acl_hit !== want.hit
@@ -787,7 +787,7 @@ module tb_probe;
 
       // Reference answer for the lookup whose bank data returns in this clock
       if (in_flight[1].probe) begin
-        expected[int'((in_flight[1].cycle+STG_MERGE)%RING)] =
+        expected[int'((in_flight[1].cycle+STG_ACL_OUT)%RING)] =
             classify(in_flight[1].key, in_flight[1].version);
       end
 
@@ -822,7 +822,7 @@ module tb_probe;
 
     // Writes every bucket of every bank with the shadow, one bucket per clock
     static task automatic load_tables(input int phase);
-      for (int drain = 0; drain < STG_MERGE + 2; drain++) step(0, 0);
+      for (int drain = 0; drain < STG_ACL_OUT + 2; drain++) step(0, 0);
       build_tables(phase);
       for (int bucket = 0; bucket < ACL_BUCKETS; bucket++) begin
         for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
@@ -903,7 +903,7 @@ module tb_probe;
           reset_lookups++;
       end
       ops.delete();
-      for (int drain = 0; drain < STG_MERGE + 2; drain++) test_program::step(0, 0);
+      for (int drain = 0; drain < STG_ACL_OUT + 2; drain++) test_program::step(0, 0);
     end
 
     $display("Coverage:");
