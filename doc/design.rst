@@ -29,18 +29,26 @@ Cycle                     Route path
 3 + 2L                    level L word registered (L = 0..15)
 4 + 2L                    level L search: longest of the four candidate lengths,
                           result slot and child address, level L+1 accessed
-34                        result bank accessed with the best slot
-35                        result lane selected, merged with the ACL result,
+34                        best match of level 15 registered
+35                        result bank accessed with the best slot, ACL result
+                          registered on arrival
+36                        result lane selected, merged with the ACL result,
                           result register loaded
-36                        result presented to ``brl_key``
+37                        result presented to ``brl_key``
 ========================  =======================================================
 
 ``brl_pkg`` names these cycles (``STG_ROOT_ACC``, ``stg_level_acc(L)``,
-``STG_RES_ACC``, ``STG_MERGE``, ``PIPE_DEPTH``). A level that a lookup does not
-need (no valid node on its path at that level) leaves its bank idle in that
-cycle. The lookup latency seen at the ports is ``LOOKUP_LATENCY`` (37) clocks:
-a request accepted in the clock before cycle 0 has its result valid in cycle 36,
-when the result FIFO is empty and the result port is ready.
+``STG_RES_ACC``, ``STG_ACL_OUT``, ``STG_MERGE``, ``PIPE_DEPTH``). A level that a
+lookup does not need (no valid node on its path at that level) leaves its bank
+idle in that cycle. The lookup latency seen at the ports is ``LOOKUP_LATENCY``
+(38) clocks: a request accepted in the clock before cycle 0 has its result
+valid in cycle 37, when the result FIFO is empty and the result port is ready.
+
+Each level search drives the next level's bank address in the same cycle, but
+the last one does not drive the result bank. The 16 macros of the result lanes
+are placed away from the level-15 logic, and the layout of ``brl_lpm_pipe``
+alone missed setup by 502 ps on that path, so we register the best match for
+one clock in cycle 34. ``pipe_arb_res_use`` then comes straight from a flop.
 
 The ACL path runs beside the route path in ``brl_acl_probe``:
 
@@ -56,7 +64,8 @@ Cycle  ACL path
        registered
 3      best of each group of four tuples registered
 4      best of the groups, delay line loaded
-35     ACL result merged by ``brl_lpm_pipe`` (``probe_pipe_result``)
+35     ACL result presented to ``brl_lpm_pipe`` (``probe_pipe_result``,
+       ``STG_ACL_OUT``), which registers it and merges it in cycle 36
 =====  ==========================================================================
 
 Note that the stash is sampled one clock after the banks. A lookup that
@@ -90,10 +99,32 @@ An update client holds a request (``*_valid`` and the access struct) stable
 until the cycle it is granted. The grant is combinational and takes effect in
 that same cycle, so a granted write is performed in the cycle of its grant, and
 the grant is the performed strobe. The client must not make ``valid`` depend on
-the grant. A granted read returns its data on the bank's read data output
-(``pipe_upd_*_rdata``, ``probe_aclupd_rdata``) in the next cycle only, and the
-client registers it then. The read data outputs are shared by the clients of a
-bank, which know by timing which cycle is theirs.
+the grant. A granted read of an ACL bank returns its data on
+``probe_aclupd_rdata`` in the next cycle only. A granted read of a route bank
+returns its data on ``pipe_upd_*_rdata`` two cycles after the grant
+(``UPD_READ_CLOCKS``), and only in that cycle. The client registers the data
+in that cycle. The read data outputs are shared by the clients of a bank, which
+know by timing which cycle is theirs.
+
+The route banks return update reads from registers in ``brl_lpm_pipe``,
+because a macro output that runs straight to ``brl_lpm_upd`` crosses the die
+(the layout of ``brl_lpm_pipe`` alone had 1.2 ns of wire from a host way to
+its read data port):
+
+==========  ================================================================
+Bank        Read data register
+==========  ================================================================
+Node banks  the level's word register, which the search reads and which
+            loads the bank output in every clock (no extra flops)
+Result      one word of four lanes, loaded after each update read
+Host ways   one bucket, from the way that was read, loaded in every clock
+Root table  none, because ``brl_lpm_upd`` takes the root entry from the walk
+==========  ================================================================
+
+No search reads a level's word register in the cycle it holds update data,
+because the update was granted in a cycle in which no lookup or walk accessed
+that bank. ``brl_lpm_upd`` reads at most one host way per cycle. The checker of
+``brl_lpm_pipe`` asserts both.
 
 The root table, the node banks, the result bank and the host ways have one
 client, ``brl_lpm_upd``, and the ACL banks have one, ``brl_acl_upd``. The
@@ -129,9 +160,10 @@ result and takes no credit, and the ACL banks do not see it.
 
 The pipe reports what a walk reads: the root entry in cycle 2
 (``pipe_lpmupd_walk_root``), every node word with its level and address in
-cycle 4 + 2L (``pipe_lpmupd_walk_node``), both host buckets with their
-addresses in cycle 2 (``pipe_lpmupd_walk_host``), and ``pipe_lpmupd_walk_done``
-in cycle 36. ``brl_lpm_upd`` keeps at most one walk in flight.
+cycle 4 + 2L (``pipe_lpmupd_walk_node``), the addresses of both host buckets in
+cycle 2 (``pipe_lpmupd_walk_host``), and ``pipe_lpmupd_walk_done`` in cycle 37.
+``brl_lpm_upd`` reads the host buckets themselves through its update port.
+It keeps at most one walk in flight.
 
 Route engine and allocator
 --------------------------

@@ -26,7 +26,7 @@ Rated ACL rules per tuple      256          1,024
 Rated IPv6 host routes         4,096        65,536
 Trie node words                32,768       524,288
 Result slots                   32,768       524,288
-Lookup latency (clocks)        37           37
+Lookup latency (clocks)        38           38
 =============================  ===========  ===========
 
 The trie node words are split over the 16 levels. Level L holds the nodes that
