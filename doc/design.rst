@@ -192,36 +192,33 @@ one, so a new result word can draw on two old words. The copy therefore keeps
 the last two old words it read and reads the next one only when the new word
 needs it.
 
-Read data reaches the engine ``UPD_READ_CLOCKS`` (2) clocks after the grant,
-because the pipe sends every update read data output from a flop. The copy
-follows each read with a delayed valid bit and shifts the word into its window
-in the clock the word arrives. It loads no request while a read is still more
-than one clock from its data. A write then finds its old words in the window,
-and a waiting read keeps a stable access word, whose unused write data also
-comes from the window. A copy of n words costs about n reads and n writes in
-its bank, and with every slot idle one node word takes five clocks. The
-single-word nodes and the one-slot result array of a new path go to their own
-banks at the same time, and the commit waits until every one of these writes
-has been performed. The engine assumes only that an array it reserves is
-contiguous (words in a node bank, slots in the result bank), which holds
-because the allocator places no array across a page. The largest arrays are 16
-node words and 30 result slots, so every request fits in one page of 32
-granules. ``brl_lpm_upd_chk`` asserts that every request asks for 1 to 16
-words in a node bank or 1 to 30 slots in the result bank, and that every array
-handed out or freed lies inside one page (pointer modulo 32, plus size, is at
-most 32).
+The copy follows each read with a delayed valid bit of ``UPD_READ_CLOCKS``
+stages and shifts the word into its window in the clock the word arrives (see
+Bank sharing). It loads no request while a read is still more than one clock
+from its data. A write then finds its old words in the window, and a waiting
+read keeps a stable access word, whose unused write data also comes from the
+window. A copy of n words costs about n reads and n writes in its bank, and
+with every slot idle one node word takes five clocks. The single-word nodes and
+the one-slot result array of a new path go to their own banks at the same time,
+and the commit waits until every one of these writes has been performed. The
+engine assumes only that an array it reserves is contiguous (words in a node
+bank, slots in the result bank), which holds because the allocator places no
+array across a page. The largest arrays are 16 node words and 30 result slots,
+so every request fits in one page of 32 granules. ``brl_lpm_upd_chk`` asserts
+that every request asks for 1 to 16 words in a node bank or 1 to 30 slots in
+the result bank, and that every array handed out or freed lies inside one page
+(pointer modulo 32, plus size, is at most 32).
 
 Host routes (``brl_lpm_host``) take only the two bucket addresses from the
 walk. The engine reads both buckets and compares them one entry per clock, so
 one comparator serves all eight entries. It has at most one host read in
-flight, so the two ways are never read in the same clock and share one read
-data port (``pipe_upd_host_rdata`` carries the bucket of the way read). Every
-state that takes a bucket waits for a delayed valid bit, as the copy does, and
-``brl_lpm_upd_chk`` asserts that at most one way is read per clock. An add or
-delete then changes one entry of a bucket and writes the bucket back. The way-1
-bucket is still held after the compare, and a way-0 bucket is read again with
-the entry merged in as the read data is registered. When both buckets are full,
-the search follows one path of at most ``MOVE_BOUND`` moves and keeps only the
+flight, so it never reads both ways in one clock, which the shared host read
+data port needs (``brl_lpm_upd_chk`` asserts it). Every state that takes a
+bucket waits for a delayed valid bit, as the copy does. An add or delete then
+changes one entry of a bucket and writes the bucket back. The way-1 bucket is
+still held after the compare, and a way-0 bucket is read again with the entry
+merged in as the read data is registered. When both buckets are full, the
+search follows one path of at most ``MOVE_BOUND`` moves and keeps only the
 bucket index and slot of each step. The moves then run from the free end
 backwards. Each move reads the bucket the entry leaves, then the bucket it
 enters with the entry merged in, and writes that bucket. The old copy is

@@ -35,9 +35,6 @@ module brl_lpm_copy
     input res_word_t                   pipe_upd_res_rdata
 );
 
-  // Clocks from a read grant to its data on pipe_upd_*_rdata
-  localparam int UPD_READ_CLOCKS = 2;
-
   localparam int POS_W = 7;
   localparam int INDEX_W = 5;
   localparam int NODE_W = $bits(node_word_t);

@@ -32,9 +32,6 @@ module brl_lpm_host
     input  host_bucket_t                 pipe_upd_host_rdata
 );
 
-  // Clocks from a read grant to its data on pipe_upd_host_rdata
-  localparam int UPD_READ_CLOCKS = 2;
-
   localparam int SLOT_W = $clog2(HOST_ENTRIES);
   localparam int MOVE_W = $clog2(MOVE_BOUND + 1);
 

@@ -26,11 +26,7 @@ module brl_lpm_upd
     input  logic        pipe_lpmupd_walk_node_valid,
     input  walk_node_t  pipe_lpmupd_walk_node,
     input  logic        pipe_lpmupd_walk_host_valid,
-    // verilator lint_off UNUSEDSIGNAL
-    // Host buckets are compared after the engine re-reads them, so only the
-    // walk's bucket addresses are used.
     input  walk_host_t  pipe_lpmupd_walk_host,
-    // verilator lint_on UNUSEDSIGNAL
     input  logic        pipe_lpmupd_walk_done,
 
     // Bank requests
