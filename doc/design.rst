@@ -254,8 +254,8 @@ completion. Its bank model gives each slot to a lookup at random with the load
 set by ``+LOAD`` (80% by default), and its table is small. It returns read data
 two clocks after the grant, as the word stood at the grant, and noise over
 every bit in any other clock, and it ends a walk in cycle 37. With seed 11 on
-the small build (``make test BUILD=small SEED=11``) it measured 130.3 clocks
-per trie command and 86.2 per host command at 80%, and 181.8 and 118.4 at 90%
+the small build (``make test BUILD=small SEED=11``) it measured 130.6 clocks
+per trie command and 83.3 per host command at 80%, and 183.1 and 116.1 at 90%
 (the same bench binary run with ``+LOAD=90``). The route command target of the
 requirements is measured by ``perf_route_mix`` in ``make perf`` on the large
 build.

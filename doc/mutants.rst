@@ -229,9 +229,9 @@ about 30 s. The same check fails on a fault that does change the clamp
 (``NUM_LEVELS - 1``), so it does compare the line. eqy on the whole of
 ``brl_lpm_pipe`` with its default partitions did not finish.
 
-Row 17 resets ``req_way_q`` to 1. It is read in ``H_CLEAR``, where every
-bucket entry takes the put value, and in states that follow a request, and
-every request loads it. This is an argument, not a proof. eqy cannot compare
+Row 17 resets ``req_way_q`` to 1. Outside a request it is read only in
+``H_LOOK``, which follows a request, and every request loads it. This is an
+argument, not a proof. eqy cannot compare
 two different reset values, because it cuts both designs at matched flops and
 leaves the rest free, so the row carries one of the two plain waivers.
 
