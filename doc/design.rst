@@ -30,18 +30,26 @@ Cycle                     Route path
 3 + 2L                    level L word registered (L = 0..15)
 4 + 2L                    level L search: longest of the four candidate lengths,
                           result slot and child address, level L+1 accessed
-34                        result bank accessed with the best slot
-35                        result lane selected, merged with the ACL result,
+34                        best match of level 15 registered
+35                        result bank accessed with the best slot, ACL result
+                          registered on arrival
+36                        result lane selected, merged with the ACL result,
                           result register loaded
-36                        result presented to ``brl_key``
+37                        result presented to ``brl_key``
 ========================  =======================================================
 
 ``brl_pkg`` names these cycles (``STG_ROOT_ACC``, ``stg_level_acc(L)``,
-``STG_RES_ACC``, ``STG_MERGE``, ``PIPE_DEPTH``). A level that a lookup does not
-need (no valid node on its path at that level) leaves its bank idle in that
-cycle. The lookup latency seen at the ports is ``LOOKUP_LATENCY`` (37) clocks:
-a request accepted in the clock before cycle 0 has its result valid in cycle 36,
-when the result FIFO is empty and the result port is ready.
+``STG_RES_ACC``, ``STG_ACL_OUT``, ``STG_MERGE``, ``PIPE_DEPTH``). A level that a
+lookup does not need (no valid node on its path at that level) leaves its bank
+idle in that cycle. The lookup latency seen at the ports is ``LOOKUP_LATENCY``
+(38) clocks: a request accepted in the clock before cycle 0 has its result
+valid in cycle 37, when the result FIFO is empty and the result port is ready.
+
+Each level search drives the next level's bank address in the same cycle, but
+the last one does not drive the result bank. The 16 macros of the result lanes
+are placed away from the level-15 logic, and the layout of ``brl_lpm_pipe``
+alone missed setup by 502 ps on that path, so we register the best match for
+one clock in cycle 34. ``pipe_arb_res_use`` then comes straight from a flop.
 
 The ACL path runs beside the route path in ``brl_acl_probe``:
 
@@ -57,7 +65,8 @@ Cycle  ACL path
        registered
 3      best of each group of four tuples registered
 4      best of the groups, delay line loaded
-35     ACL result merged by ``brl_lpm_pipe`` (``probe_pipe_result``)
+35     ACL result presented to ``brl_lpm_pipe`` (``probe_pipe_result``,
+       ``STG_ACL_OUT``), which registers it and merges it in cycle 36
 =====  ==========================================================================
 
 Note that the stash is sampled one clock after the banks. A lookup that
@@ -91,10 +100,32 @@ An update client holds a request (``*_valid`` and the access struct) stable
 until the cycle it is granted. The grant is combinational and takes effect in
 that same cycle, so a granted write is performed in the cycle of its grant, and
 the grant is the performed strobe. The client must not make ``valid`` depend on
-the grant. A granted read returns its data on the bank's read data output
-(``pipe_upd_*_rdata``, ``probe_aclupd_rdata``) in the next cycle only, and the
-client registers it then. The read data outputs are shared by the clients of a
-bank, which know by timing which cycle is theirs.
+the grant. A granted read of an ACL bank returns its data on
+``probe_aclupd_rdata`` in the next cycle only. A granted read of a route bank
+returns its data on ``pipe_upd_*_rdata`` two cycles after the grant
+(``UPD_READ_CLOCKS``), and only in that cycle. The client registers the data
+in that cycle. The read data outputs are shared by the clients of a bank, which
+know by timing which cycle is theirs.
+
+The route banks return update reads from registers in ``brl_lpm_pipe``,
+because a macro output that runs straight to ``brl_lpm_upd`` crosses the die
+(the layout of ``brl_lpm_pipe`` alone had 1.2 ns of wire from a host way to
+its read data port):
+
+==========  ================================================================
+Bank        Read data register
+==========  ================================================================
+Node banks  the level's word register, which the search reads and which
+            loads the bank output in every clock (no extra flops)
+Result      one word of four lanes, loaded after each update read
+Host ways   one bucket, from the way that was read, loaded in every clock
+Root table  none, because ``brl_lpm_upd`` takes the root entry from the walk
+==========  ================================================================
+
+No search reads a level's word register in the cycle it holds update data,
+because the update was granted in a cycle in which no lookup or walk accessed
+that bank. ``brl_lpm_upd`` reads at most one host way per cycle. The checker of
+``brl_lpm_pipe`` asserts both.
 
 The root table, the node banks, the result bank and the host ways have one
 client, ``brl_lpm_upd``, and the ACL banks have one, ``brl_acl_upd``. The
@@ -130,9 +161,10 @@ result and takes no credit, and the ACL banks do not see it.
 
 The pipe reports what a walk reads: the root entry in cycle 2
 (``pipe_lpmupd_walk_root``), every node word with its level and address in
-cycle 4 + 2L (``pipe_lpmupd_walk_node``), both host buckets with their
-addresses in cycle 2 (``pipe_lpmupd_walk_host``), and ``pipe_lpmupd_walk_done``
-in cycle 36. ``brl_lpm_upd`` keeps at most one walk in flight.
+cycle 4 + 2L (``pipe_lpmupd_walk_node``), the addresses of both host buckets in
+cycle 2 (``pipe_lpmupd_walk_host``), and ``pipe_lpmupd_walk_done`` in cycle 37.
+``brl_lpm_upd`` reads the host buckets themselves through its update port.
+It keeps at most one walk in flight.
 
 Route engine and allocator
 --------------------------
@@ -159,34 +191,44 @@ the new entry written at its rank on an add and the removed one skipped on a
 delete. A result array may start in any lane, in its old place and in its new
 one, so a new result word can draw on two old words. The copy therefore keeps
 the last two old words it read and reads the next one only when the new word
-needs it. A copy of n words costs about n reads and n writes in its bank. The
-single-word nodes and the one-slot result array of a new path go to their own
-banks at the same time, and the commit waits until every one of these writes
-has been performed. The engine assumes only that an array it reserves is
-contiguous (words in a node bank, slots in the result bank), which holds
-because the allocator places no array across a page. The largest arrays are 16
-node words and 30 result slots, so every request fits in one page of 32
-granules. ``brl_lpm_upd_chk`` asserts that every request asks for 1 to 16
-words in a node bank or 1 to 30 slots in the result bank, and that every array
-handed out or freed lies inside one page (pointer modulo 32, plus size, is at
-most 32).
+needs it.
+
+The copy follows each read with a delayed valid bit of ``UPD_READ_CLOCKS``
+stages and shifts the word into its window in the clock the word arrives (see
+Bank sharing). It loads no request while a read is still more than one clock
+from its data. A write then finds its old words in the window, and a waiting
+read keeps a stable access word, whose unused write data also comes from the
+window. A copy of n words costs about n reads and n writes in its bank, and
+with every slot idle one node word takes five clocks. The single-word nodes and
+the one-slot result array of a new path go to their own banks at the same time,
+and the commit waits until every one of these writes has been performed. The
+engine assumes only that an array it reserves is contiguous (words in a node
+bank, slots in the result bank), which holds because the allocator places no
+array across a page. The largest arrays are 16 node words and 30 result slots,
+so every request fits in one page of 32 granules. ``brl_lpm_upd_chk`` asserts
+that every request asks for 1 to 16 words in a node bank or 1 to 30 slots in
+the result bank, and that every array handed out or freed lies inside one page
+(pointer modulo 32, plus size, is at most 32).
 
 Host routes (``brl_lpm_host``) take only the two bucket addresses from the
 walk. The engine reads both buckets and compares them one entry per clock, so
-one comparator serves all eight entries. An add or delete then changes one
-entry of a bucket and writes the bucket back. The way-1 bucket is still held
-after the compare, and a way-0 bucket is read again with the entry merged in
-as the read data is registered. When both buckets are full, the search
-follows one path of at most ``MOVE_BOUND`` moves and keeps only the bucket
-index and slot of each step. The moves then run from the free end backwards.
-Each move reads the bucket the entry leaves, then the bucket it enters with
-the entry merged in, and writes that bucket. The old copy is overwritten only
-by the next move, which starts after the write of the new copy was performed,
-so the entry can be found at every clock. After reset the same module clears
-both host ways.
+one comparator serves all eight entries. It has at most one host read in
+flight, so it never reads both ways in one clock, which the shared host read
+data port needs (``brl_lpm_upd_chk`` asserts it). Every state that takes a
+bucket waits for a delayed valid bit, as the copy does. An add or delete then
+changes one entry of a bucket and writes the bucket back. The way-1 bucket is
+still held after the compare, and a way-0 bucket is read again with the entry
+merged in as the read data is registered. When both buckets are full, the
+search follows one path of at most ``MOVE_BOUND`` moves and keeps only the
+bucket index and slot of each step. The moves then run from the free end
+backwards. Each move reads the bucket the entry leaves, then the bucket it
+enters with the entry merged in, and writes that bucket. The old copy is
+overwritten only by the next move, which starts after the write of the new copy
+was performed, so the entry can be found at every clock. After reset the same
+module clears both host ways.
 
-The route engine of the small build synthesizes to 22,549 cells with a worst
-setup slack of +587 ps at the slow corner (``make synth BUILD=small
+The route engine of the small build synthesizes to 22,264 cells with a worst
+setup slack of +460 ps at the slow corner (``make synth BUILD=small
 UNIT=brl_lpm_upd``), against a budget of 25,000 cells. We also ran that target
 once with the submodules kept apart (``SYNTH_KEEP_MODULES``), before the
 allocator client moved into ``brl_lpm_reserve``:
@@ -209,10 +251,13 @@ the engine keeps no path word it could re-read and no whole array, so we left
 the host compare at one entry per clock and did not serialize it further.
 
 ``unit_lpm_upd`` prints the mean clocks from accepting a command to its
-completion. Its bank model gives each slot to a lookup at random with the
-load set by ``+LOAD`` (80% by default), and its table is small. With seed 11
-on the small build it measured 123.9 clocks per trie command and 81.1 per host
-command at 80%, and 175.7 and 111.3 at 90%. The route command target of the
+completion. Its bank model gives each slot to a lookup at random with the load
+set by ``+LOAD`` (80% by default), and its table is small. It returns read data
+two clocks after the grant, as the word stood at the grant, and noise over
+every bit in any other clock, and it ends a walk in cycle 37. With seed 11 on
+the small build (``make test BUILD=small SEED=11``) it measured 130.6 clocks
+per trie command and 83.3 per host command at 80%, and 183.1 and 116.1 at 90%
+(the same bench binary run with ``+LOAD=90``). The route command target of the
 requirements is measured by ``perf_route_mix`` in ``make perf`` on the large
 build.
 

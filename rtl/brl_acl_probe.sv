@@ -34,7 +34,7 @@ module brl_acl_probe
   localparam int GROUPS = NUM_TUPLES / GROUP_SIZE;
   localparam int STG_COMPARE = STG_ACL_ACC + 1;
   localparam int STG_RESULT = STG_ACL_ACC + 4;
-  localparam int DELAY_STAGES = STG_MERGE - STG_RESULT + 1;
+  localparam int DELAY_STAGES = STG_ACL_OUT - STG_RESULT + 1;
 
   typedef struct packed {
     logic [PRIO_W-1:0]   prio;
@@ -57,7 +57,7 @@ module brl_acl_probe
   if (NUM_TUPLES % GROUP_SIZE != 0 || GROUPS < 1 || GROUPS > GROUP_SIZE) begin : g_bad_tuples
     $error("brl_acl_probe reduces 4 to 16 tuples in groups of four");
   end
-  if (STG_COMPARE > STG_ACL_ACC + ACL_DRAIN_CLOCKS || STG_RESULT > STG_MERGE) begin : g_bad_stages
+  if (STG_COMPARE > STG_ACL_ACC + ACL_DRAIN_CLOCKS || STG_RESULT > STG_ACL_OUT) begin : g_bad_stages
     $error("brl_acl_probe stages do not fit the stage plan");
   end
 

@@ -26,11 +26,7 @@ module brl_lpm_upd
     input  logic        pipe_lpmupd_walk_node_valid,
     input  walk_node_t  pipe_lpmupd_walk_node,
     input  logic        pipe_lpmupd_walk_host_valid,
-    // verilator lint_off UNUSEDSIGNAL
-    // Host buckets are compared after the engine re-reads them, so only the
-    // walk's bucket addresses are used.
     input  walk_host_t  pipe_lpmupd_walk_host,
-    // verilator lint_on UNUSEDSIGNAL
     input  logic        pipe_lpmupd_walk_done,
 
     // Bank requests
@@ -47,14 +43,11 @@ module brl_lpm_upd
     output host_acc_t [ HOST_WAYS-1:0] lpmupd_arb_host,
     input  logic      [ HOST_WAYS-1:0] arb_lpmupd_host_grant,
 
-    // Bank read data
-    // verilator lint_off UNUSEDSIGNAL
-    // We take the root entry from the walk and never read the root bank.
-    input root_entry_t                   pipe_upd_root_rdata,
-    // verilator lint_on UNUSEDSIGNAL
+    // Bank read data. The root entry comes from the walk, so the root bank
+    // is never read here.
     input node_word_t   [NUM_LEVELS-1:0] pipe_upd_node_rdata,
     input res_word_t                     pipe_upd_res_rdata,
-    input host_bucket_t [ HOST_WAYS-1:0] pipe_upd_host_rdata,
+    input host_bucket_t                  pipe_upd_host_rdata,
 
     // Allocator
     output logic        lpmupd_alloc_req_valid,
