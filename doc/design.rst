@@ -27,9 +27,11 @@ Cycle                     Route path
                           host buckets compared straight off the way outputs
                           (a host hit is the final best match), level-0 bank
                           accessed with the root's node pointer
-3 + 2L                    level L word registered (L = 0..15)
-4 + 2L                    level L search: longest of the four candidate lengths,
-                          result slot and child address, level L+1 accessed
+3 + 2L                    level L word registered (L = 0..15), child address
+                          counted on the bank output and registered
+4 + 2L                    level L search: longest of the four candidate lengths
+                          and result slot, level L+1 accessed with the
+                          registered child address
 34                        best match of level 15 registered
 35                        result bank accessed with the best slot, ACL result
                           registered on arrival
@@ -45,11 +47,18 @@ idle in that cycle. The lookup latency seen at the ports is ``LOOKUP_LATENCY``
 (38) clocks: a request accepted in the clock before cycle 0 has its result
 valid in cycle 37, when the result FIFO is empty and the result port is ready.
 
-Each level search drives the next level's bank address in the same cycle, but
-the last one does not drive the result bank. The 16 macros of the result lanes
-are placed away from the level-15 logic, and the layout of ``brl_lpm_pipe``
-alone missed setup by 502 ps on that path, so we register the best match for
-one clock in cycle 34. ``pipe_arb_res_use`` then comes straight from a flop.
+Every bank address leaves a flop. The banks of ``brl_lpm_pipe`` spread over a
+die about 1 mm across, so a wire from one level's logic to the next level's
+macros can take a nanosecond. The layout of ``brl_lpm_pipe`` alone, with the
+search driving the next address in the same cycle, missed setup by 502 ps from
+level 15 into the result lanes, 403 ps from level 5 into level 6 and 238 ps
+from level 10 into level 11 (after placement, with estimated wires). So the
+child address (a popcount of the external bits below the nibble and one add)
+is counted in the read cycle on the bank output and registered, and the best
+match of level 15 is registered for one clock in cycle 34 before it addresses
+the result bank. The prefix search stays on the registered word, because it
+feeds only the next level's registers. ``pipe_arb_node_use`` and
+``pipe_arb_res_use`` then come from flops through one AND.
 
 The ACL path runs beside the route path in ``brl_acl_probe``:
 
@@ -819,12 +828,13 @@ detailed placement, because 2,156 of those buffers had no legal site within
 the default reach. The second run, with the reach lifted in ``syn/config.mk``,
 spent over an hour in the site search of detailed placement and was stopped.
 After global placement and repair, with estimated wires and an ideal clock,
-the worst WC setup path runs from a host-way macro across the die to the host
-read data port of the route engine, and the worst register to register path
-(-502 ps) from the level-15 search to the address of the result lanes. The fix
-is to register the best slot before the result bank and the host read data
-before it leaves the unit, with a floorplan whose macros leave rows between
-them. Neither has been made or laid out yet.
+the worst WC setup path (-2,581 ps) ran from a host-way macro across the die
+to the host read data port of the route engine, and the worst register to
+register path (-502 ps) from the level-15 search to the address of the result
+lanes. The RTL now registers every bank address and every read data output
+of the unit (see "Lookup pipeline" and "Bank sharing"). That design has not
+been laid out yet, and a floorplan whose macros leave rows between them is
+still to be found.
 
 Layout buffers count in the cells of a unit. In ``brl_alloc`` the hold repair
 added 909 of them, most at the inputs of its macros, whose clock arrives late
@@ -1339,8 +1349,8 @@ The proofs of the ACL moves and of the free lists use the formal build of
 ``brl_pkg`` (``BRL_BUILD_FORMAL``). It has four tuples of two buckets per way,
 two trie levels, pages of four granules, arrays of up to three node words or
 three result slots, and node and result banks of two pages each. Two levels
-give a lookup latency of 9 clocks and a quarantine (``QUARANTINE_CLOCKS``) of
-10 clocks, so a freed array comes back within a few dozen clocks. The other
+give a lookup latency of 10 clocks and a quarantine (``QUARANTINE_CLOCKS``) of
+11 clocks, so a freed array comes back within a few dozen clocks. The other
 proofs use the small build.
 
 =====================  ====================================================  ==================  ==============================
@@ -1443,7 +1453,7 @@ shows staged rules before their commit. One key is watched for the whole
 trace.
 
 A lookup of the watched key must hit that rule on the probe's result port, in
-cycle ``STG_MERGE`` (7 in the formal build), in two cases:
+cycle ``STG_ACL_OUT`` (7 in the formal build), in two cases:
 
 - it sampled the active version, and the rule is live there by the completions
   and commits seen so far

@@ -1,7 +1,9 @@
 // One tree-bitmap level of the route trie. We read the node word from the
-// level's bank and register it, then search it in the next stage. The longest
-// of the four prefix lengths that the nibble can match gives a result slot, and
-// the external bitmap gives the child's address in the next level's bank.
+// level's bank and register it, then search it in the next stage, where the
+// longest of the four prefix lengths that the nibble can match gives a result
+// slot. The child's address in the next level's bank is counted from the
+// external bitmap on the bank output and registered, because the next bank can
+// sit far across the die and its address must leave from a flop.
 module brl_lpm_level
   import brl_pkg::*;
 #(
@@ -21,7 +23,8 @@ module brl_lpm_level
     input  node_acc_t  arb_access,
     output node_word_t upd_rdata,
 
-    // Search, cycle 4 + 2L
+    // Read, cycle 3 + 2L, and search, cycle 4 + 2L
+    input  logic       [           3:0] read_nibble,
     input  logic       [           3:0] search_nibble,
     output logic                        node_valid,
     output logic       [NODE_PTR_W-1:0] node_ptr,
@@ -38,6 +41,8 @@ module brl_lpm_level
   logic                                   node_valid_q;
   logic       [NODE_PTR_W-1:0]            node_ptr_q;
   node_word_t                             node_word_q;
+  logic                                   child_found_q;
+  logic       [NODE_PTR_W-1:0]            child_ptr_q;
 
   logic                                   ram_enable;
   logic                                   ram_write;
@@ -85,11 +90,13 @@ module brl_lpm_level
   // Read and search stages
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_valid_q <= 1'b0;
-      node_valid_q <= 1'b0;
+      read_valid_q  <= 1'b0;
+      node_valid_q  <= 1'b0;
+      child_found_q <= 1'b0;
     end else begin
-      read_valid_q <= access_valid;
-      node_valid_q <= read_valid_q;
+      read_valid_q  <= access_valid;
+      node_valid_q  <= read_valid_q;
+      child_found_q <= read_valid_q & ram_rdata.ebm[read_nibble];
     end
   end
 
@@ -98,6 +105,7 @@ module brl_lpm_level
     read_ptr_q  <= access_ptr;
     node_ptr_q  <= read_ptr_q;
     node_word_q <= ram_rdata;
+    child_ptr_q <= ram_rdata.child_ptr + NODE_PTR_W'(count_ones(32'(ram_rdata.ebm & child_mask)));
   end
 
   // Update reads return through the word register too, two clocks after the
@@ -144,16 +152,14 @@ module brl_lpm_level
       32'(node_word_q.ibm & slot_mask)
   ));
 
-  // Child address
+  // Child address, on the bank output
   always_comb begin
     for (int i = 0; i < EBM_W; i++) begin
-      child_mask[i] = i < int'(search_nibble);
+      child_mask[i] = i < int'(read_nibble);
     end
   end
 
-  assign child_found = node_valid_q & node_word_q.ebm[search_nibble];
-  assign child_ptr = node_word_q.child_ptr + NODE_PTR_W'(count_ones(
-      32'(node_word_q.ebm & child_mask)
-  ));
+  assign child_found = child_found_q;
+  assign child_ptr   = child_ptr_q;
 
 endmodule

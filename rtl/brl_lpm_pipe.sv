@@ -391,6 +391,7 @@ module brl_lpm_pipe
         .arb_valid    (arb_pipe_node_valid[level]),
         .arb_access   (arb_pipe_node[level]),
         .upd_rdata    (pipe_upd_node_rdata[level]),
+        .read_nibble  (nibbles_read_q[NIBBLES_W-1-:4]),
         .search_nibble(nibbles_search_q[NIBBLES_W-1-:4]),
         .node_valid   (node_valid),
         .node_ptr     (node_ptr),

@@ -1,7 +1,7 @@
 # Barite-LPM
 
 Barite-LPM is an SRAM-based route and ACL lookup engine. Every clock it accepts
-one lookup and answers, at a fixed latency of 37 clocks, the VRF-qualified
+one lookup and answers, at a fixed latency of 38 clocks, the VRF-qualified
 IPv4 or IPv6 longest-prefix match and the five-tuple ACL classification of that
 request. Routes live in a tree-bitmap trie of stride 4 (16 levels, one SRAM bank
 per level) with IPv6 /128 host routes in a two-way hash, and ACL rules in up to
@@ -22,7 +22,7 @@ through the lookups' idle bank slots without stalling or corrupting a lookup.
 
 ## Features
 
-- One lookup per clock, 37 clocks of latency for every lookup, and results in
+- One lookup per clock, 38 clocks of latency for every lookup, and results in
   order with credit-based backpressure.
 - 4,096 VRFs, IPv4 /0 to /32, IPv6 /0 to /64 and /128 host routes (large build).
 - ACL of up to 16 tuples, each a two-way cuckoo table with a four-entry stash,
@@ -108,7 +108,7 @@ from the current sources. These come from older ones:
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Lookup latency | at most 48, identical | 37 clocks for every lookup, both builds | `latency_throughput` and every top-level test (`make test`) |
+| Lookup latency | at most 48, identical | 38 clocks for every lookup, both builds | `latency_throughput` and every top-level test (`make test`) |
 | Throughput, no updates | 1 result per clock | 3,999 results in 3,999 clocks | `latency_throughput` (`make test`) |
 | Throughput, both engines saturated | at least 31 per 32 clocks | worst 32-clock window 31, and 7,964 results in 8,174 clocks (small) and in 8,172 (large) | `latency_throughput` (`make test`) |
 | Route command at 90% lookups | at most 400 clocks on a 100K-prefix table | mean 129.3 clocks per add (106 adds) and 132.3 per delete (94 deletes) on the loaded table of 79,872 IPv4 and 20,128 IPv6 prefixes. 1,000 commands back to back complete 123.8 clocks apart. The load took 127.4 clocks per prefix with no table full | `perf_route_mix` (`make perf`, large build, 33 min) |
