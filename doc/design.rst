@@ -732,15 +732,51 @@ keep the margin with the pipeline as it stands, so no register has been added
 around a bank for it.
 
 The floorplan is set by utilization, with 40% of the core for cells and
-macros, a placement density of 0.60 and a halo of 2 um around every macro.
-Detailed placement may move a cell anywhere on the die. The repair after
-global placement puts buffers along long wires, and in ``brl_lpm_pipe`` many
-of them land over macros, more than the default reach of 27 um from a row.
-In ``brl_lpm_pipe`` (84 macros on a die of 0.97 mm) those buffers made
-detailed placement fail at the default reach and run for over an hour with
-the reach lifted, and the wires across the die left the level-15 search short
-of the result lanes by about 500 ps after repair. That unit needs a register
-in front of the result bank and macros placed with rows between them.
+macros and a placement density of 0.60. The macro placer keeps a halo of 6 um
+around every macro, so neighbouring macros are 12 um apart. Rows stop 2 um
+short of a macro, which leaves 8 um of rows (29 rows, or 148 sites across) in
+every gap. We need these channels because the repair after global placement
+puts buffers along long wires, and many of them land over macros. Detailed
+placement looks for a site only within 500 sites and 100 rows (27 um) of where
+a cell was put. No macro is wider than 33 um, so with the channels every point
+over a macro is at most 19 um from a row.
+
+With a halo of 2 um the macros touched, and most of the macro area lay beyond
+that reach. ``brl_lpm_pipe`` (84 macros on a die of 0.97 mm) failed detailed
+placement at the default reach and ran for over an hour with the reach lifted.
+With the 6 um halo its placement legalizes at the default reach in about
+3 minutes, with no cell over a macro. Repair inserted 30,926 buffers, and
+9,824 of them and 7,115 other cells are placed in the channels. The table
+compares the two halos after the flow's floorplan step. The die does not
+change, because utilization sets it. Row area between macros counts the row
+sites that have a macro within 30 um on both sides, left and right or above
+and below.
+
+=================  ======  ======  =================  =========  ================  ===========
+Unit               Macros  Die     Macro area beyond             Row area between
+                                   27 um of a row                macros
+                                   halo 2 um          halo 6 um  halo 2 um         halo 6 um
+=================  ======  ======  =================  =========  ================  ===========
+``brl_lpm_pipe``   84      968 um  190,366 um² (74%)  0          6,061 um²         106,755 um²
+``brl_acl_probe``  48      754 um  86,860 um² (65%)   0          1,870 um²         39,375 um²
+``brl_alloc``      9       345 um  646 um² (5%)       0          316 um²           4,894 um²
+=================  ======  ======  =================  =========  ================  ===========
+
+These figures come from the flow's floorplan and place steps run alone on
+``syn/config.mk`` with one or two threads, not from a whole ``make pnr``. The
+halo of 2 um and ``brl_lpm_pipe``'s placement with it were run on earlier
+sources with the same macros. With the 6 um halo the floorplan step took
+16 minutes for ``brl_lpm_pipe`` and 6 minutes for ``brl_alloc``, most of it in
+macro placement, and macro placement took 9 minutes for ``brl_acl_probe``.
+
+After placement with the 6 um halo the worst setup slack of ``brl_lpm_pipe``
+at WC is still negative, with estimated wires and an ideal clock. It is
+-2,117 ps at the host read data port of the route engine
+(``pipe_upd_host_rdata``), which leaves the unit without a register. The
+worst path into a bank is -1,231 ps, from the level-6 search to the chip
+enable of a level-7 macro, and about 1.6 ns of it is the wire between them.
+That path is not fixed yet.
+
 ``brl_acl_upd`` and ``brl_acl_probe`` each have 30,000 to 35,000 ports,
 because the bank accesses, the read data and the stash cross between them as
 flat buses. A core sized by their cells has room for fewer than 3,000 pins on

@@ -45,7 +45,11 @@ export HOLD_SLACK_MARGIN = 20
 
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
-export MACRO_PLACE_HALO = 2 2
+# Macros keep 12 um apart, so that 8 um of rows run between every two of them.
+# With a halo of 2 um they touched, and the long-wire buffers that repair put
+# over brl_lpm_pipe's macros had no legal site within the 27 um reach of
+# detailed placement.
+export MACRO_PLACE_HALO = 6 6
 
 # Pin ring
 # brl_slot_arb and the ACL units have 30K to 35K ports, which do not fit on the
@@ -55,12 +59,6 @@ export CORE_MARGIN = 80
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
-
-# Detailed placement may move a cell up to 2,000 um across and 400 um up or down
-# to a legal site, which lifts the limit on our dies. With the default of 500
-# sites and 100 rows (27 um), 2,156 long-wire buffers of brl_lpm_pipe were left
-# over its macros with no site in reach.
-export DETAIL_PLACEMENT_ARGS = -max_displacement {2000 400}
 
 # The flow's metric reports after each stage are skipped. On the ACL units, with
 # 30,000 ports, each took about 45 minutes, and the sign-off figures come from
