@@ -818,23 +818,59 @@ an ideal clock and will change with the skew of a real clock tree, which only
 the units laid out alone have had.
 
 The floorplan is set by utilization, with 40% of the core for cells and
-macros, a placement density of 0.60 and a halo of 2 um around every macro.
-Detailed placement may move a cell anywhere on the die. The repair after
-global placement puts buffers along long wires, and in ``brl_lpm_pipe`` many
-of them land over macros, more than the default reach of 27 um from a row.
+macros and a placement density of 0.60. The macro placer keeps a halo of 6 um
+around every macro, so neighbouring macros are 12 um apart. Rows stop 2 um
+short of a macro, which leaves 8 um of rows (29 rows, or 148 sites across) in
+every gap. We need these channels because the repair after global placement
+puts buffers along long wires, and many of them land over macros. Detailed
+placement looks for a site only within 500 sites and 100 rows (27 um) of where
+a cell was put. No macro is wider than 33 um, so with the channels every point
+over a macro is at most 19 um from a row.
 
-In ``brl_lpm_pipe`` (84 macros on a die of 0.97 mm) the first run failed in
-detailed placement, because 2,156 of those buffers had no legal site within
-the default reach. The second run, with the reach lifted in ``syn/config.mk``,
-spent over an hour in the site search of detailed placement and was stopped.
-After global placement and repair, with estimated wires and an ideal clock,
-the worst WC setup path (-2,581 ps) ran from a host-way macro across the die
-to the host read data port of the route engine, and the worst register to
-register path (-502 ps) from the level-15 search to the address of the result
-lanes. The RTL now registers every bank address and every read data output
-of the unit (see "Lookup pipeline" and "Bank sharing"). That design has not
-been laid out yet, and a floorplan whose macros leave rows between them is
-still to be found.
+With a halo of 2 um the macros touched, and most of the macro area lay beyond
+that reach. ``brl_lpm_pipe`` (84 macros on a die of 0.97 mm) failed detailed
+placement at the default reach and ran for over an hour with the reach lifted.
+With the 6 um halo its placement legalizes at the default reach in about
+3 minutes, with no cell over a macro. Repair inserted 30,926 buffers, and
+9,824 of them and 7,115 other cells are placed in the channels. The table
+compares the two halos after the flow's floorplan step. The die does not
+change, because utilization sets it. Row area between macros counts the row
+sites that have a macro within 30 um on both sides, left and right or above
+and below.
+
+=================  ======  ======  =================  =========  ================  ===========
+Unit               Macros  Die     Macro area beyond             Row area between
+                                   27 um of a row                macros
+                                   halo 2 um          halo 6 um  halo 2 um         halo 6 um
+=================  ======  ======  =================  =========  ================  ===========
+``brl_lpm_pipe``   84      968 um  190,366 um² (74%)  0          6,061 um²         106,755 um²
+``brl_acl_probe``  48      754 um  86,860 um² (65%)   0          1,870 um²         39,375 um²
+``brl_alloc``      9       345 um  646 um² (5%)       0          316 um²           4,894 um²
+=================  ======  ======  =================  =========  ================  ===========
+
+These figures come from the flow's floorplan and place steps run alone on
+``syn/config.mk`` with one or two threads, not from a whole ``make pnr``. The
+halo of 2 um and ``brl_lpm_pipe``'s placement with it were run on earlier
+sources with the same macros. With the 6 um halo the floorplan step took
+16 minutes for ``brl_lpm_pipe`` and 6 minutes for ``brl_alloc``, most of it in
+macro placement, and macro placement took 9 minutes for ``brl_acl_probe``.
+
+After placement with the 6 um halo, on the sources before the registers of
+"Lookup pipeline" and "Bank sharing", the worst setup slack of
+``brl_lpm_pipe`` at WC was still negative, with estimated wires and an ideal
+clock. It was -2,117 ps at the host read data port of the route engine
+(``pipe_upd_host_rdata``), which then left the unit without a register, and
+-1,231 ps from the level-6 search to the chip enable of a level-7 macro, of
+which about 1.6 ns is the wire between them. Both paths now start at a flop.
+The current sources have not been placed.
+
+The two layouts of ``brl_lpm_pipe`` with the 2 um halo also missed setup.
+With estimated wires after global placement and repair, the worst WC path
+(-2,581 ps) ran from a host-way macro across the die to the host read data
+port, and the worst register to register path (-502 ps) from the level-15
+search to the address of the result lanes. The first run failed in detailed
+placement and the second, with the reach lifted, spent over an hour in its
+site search and was stopped.
 
 Layout buffers count in the cells of a unit. In ``brl_alloc`` the hold repair
 added 909 of them, most at the inputs of its macros, whose clock arrives late
