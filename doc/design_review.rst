@@ -229,3 +229,29 @@ does not yet pass, the README lists it as a known issue.
      - Update the figures from the runs of the merged design, each with the
        target that measured it.
      - Reading of the merged documents
+   * - 21
+     - The lookup pipeline notes say that ``pipe_arb_node_use`` comes from
+       flops through one AND. At levels 1 to 15 it is the registered
+       child-found bit ANDed with a compare of the 5-bit level limit against
+       the level number, and at level 0 two flops ANDed with a zero test of
+       the limit. The path is a few gates either way, so only the text is
+       wrong.
+     - low
+     - Say "through a few gates", as the bank sharing notes do.
+     - Reading of the merged documents
+   * - 22
+     - The synthesis notes say that every bank of more than 32 macros keeps
+       500 ps of slack out of its macros. That comes from a large-build run
+       of the pipeline before the child address moved into the read cycle,
+       which now puts a masked popcount and a 12-bit add (17-bit in the
+       large build) behind the macro outputs of L4 to L7, L10 and L11. In
+       ``make synth BUILD=small UNIT=brl_lpm_pipe`` the worst path from a
+       level bank now ends at the child address register with 1,269 ps of
+       slack (level 4), against 1,935 ps into the word register of the same
+       level.
+     - low
+     - Run ``make synth BUILD=large`` again and restate the line. The two
+       registers of one small-build level differ by at most 810 ps, and that
+       much off the old 1,697 ps of L6 still leaves about 890 ps, so no RTL
+       change is expected.
+     - ``make synth BUILD=large`` (not run in this review)
