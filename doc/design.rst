@@ -58,7 +58,7 @@ is counted in the read cycle on the bank output and registered, and the best
 match of level 15 is registered for one clock in cycle 34 before it addresses
 the result bank. The prefix search stays on the registered word, because it
 feeds only the next level's registers. ``pipe_arb_node_use`` and
-``pipe_arb_res_use`` then come from flops through one AND.
+``pipe_arb_res_use`` then come from flops through a few gates.
 
 The ACL path runs beside the route path in ``brl_acl_probe``:
 
