@@ -93,18 +93,14 @@ them. Cells and slack come from the synthesis reports, before placement and
 after the buffering that `make synth` does on the netlist. Most figures come
 from the current sources. These come from older ones:
 
-- The three long route runs (`perf_route_mix`, `cap_routes` and `cap_v6_48`)
-  ran on the current level profile, before the hash and simulation-speed
-  changes, which touch neither the route engine nor the trie.
-- The synthesis figures after buffering and the layout figures come from before
-  the RAM wrapper's tile select was loaded on writes too (one enable in every
-  RAM of more than one macro row), and before the allocator's reserve moved to
-  its own module (proven equivalent). The layouts also predate renames and
-  named widths that change no logic.
-- brl_alloc and brl_lpm_upd were laid out from the sources before the counter
-  clear fix (one flop in brl_cmd), and brl_lpm_pipe and the ACL units from
-  those after it. brl_cmd, brl_key and brl_slot_arb come from earlier sources
-  with the same logic in those units.
+- The long tests of `make perf` ran before the lookup latency went from 37 to
+  38 clocks and the route engine's reads from one clock to two, and the three
+  long route runs (`perf_route_mix`, `cap_routes` and `cap_v6_48`) also before
+  the hash and simulation-speed changes. They have not been run again.
+- The large build's synthesis figures come from before the registers of the
+  lookup pipe and the route engine's read timing (latency 37).
+- The layout figures come from the sources and the floorplan named under the
+  layout table.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
@@ -122,8 +118,8 @@ from the current sources. These come from older ones:
 | Rotated fill, small build | no table full | 16,384 /24s in rotation over 1,024 nodes with no table full | `rotated_fill` (`make perf`) |
 | Route flap, small build | no table full, no lost words | 20,000 add and delete pairs at 83.6 clocks per command, with no table full and free words per bank unchanged | `route_flap` (`make perf`) |
 | Small build's long tests at seed 3 | as for seed 11 | all four pass. `route_flap` takes 83.7 clocks per command with no table full and free words unchanged, `rotated_fill` has no table full, `route_churn` reaches its first table full at 5,412 of 32,768 result slots (16.5%) with no leak, and `perf_acl_load` takes 95.7 clocks over 204 inserts | `make perf PERF_LARGE= SEED=3` |
-| Cells, small build | about 190K, per unit below | 178,630 cells and 143 SRAM macros, 211,316 after 32,686 buffers | `make synth BUILD=small` |
-| Setup slack at 400 MHz, slow corner, small build | no negative slack | +833 ps on clocked paths after buffering, reset recovery +2,205 ps and removal +61 ps | `make synth BUILD=small` |
+| Cells, small build | about 190K, per unit below | 181,622 cells and 143 SRAM macros, 214,039 after 32,417 buffers | `make synth BUILD=small` |
+| Setup slack at 400 MHz, slow corner, small build | no negative slack | +897 ps on clocked paths after buffering, reset recovery +2,220 ps and removal +56 ps | `make synth BUILD=small` |
 | Cells, large build | none | 408,093 cells and 1,548 SRAM macros (brl_acl_probe 176,192, brl_lpm_pipe 100,011, brl_acl_upd 83,556, brl_lpm_upd 24,068, brl_alloc 13,275, brl_cmd 7,075, brl_key 3,788, glue 128), 505,230 after 97,137 buffers | `make synth BUILD=large` |
 | Setup slack at 400 MHz, slow corner, large build | no negative slack | +868 ps on clocked paths after buffering (the last level's result slot into the result lanes), reset recovery +2,224 ps and removal +52 ps | `make synth BUILD=large` |
 | Slack at banks of more than 32 macros, large build | at least 500 ps into and out of the macros, before placement | all 12 banks meet. Into the macros from +868 ps (result lanes) to +1,718 ps (host ways), and out of them from +1,434 ps (host way 1) to +1,887 ps (result lane 0) | `make synth BUILD=large` |
@@ -138,13 +134,13 @@ Cells per unit in the small build, before buffering:
 
 | Unit | Budget | Cells (`make synth BUILD=small`) |
 |---|---|---|
-| brl_acl_probe | 50K | 52,820 |
-| brl_acl_upd | 40K | 51,200 |
-| brl_lpm_pipe | 35K | 31,471 |
-| brl_lpm_upd | 25K | 22,034 |
-| brl_alloc | 12K | 10,042 |
-| brl_cmd | 12K | 7,129 |
-| brl_key | 8K | 3,829 |
+| brl_acl_probe | 50K | 52,929 |
+| brl_acl_upd | 40K | 52,750 |
+| brl_lpm_pipe | 35K | 32,980 |
+| brl_lpm_upd | 25K | 22,123 |
+| brl_alloc | 12K | 10,030 |
+| brl_cmd | 12K | 6,916 |
+| brl_key | 8K | 3,789 |
 | top-level glue with brl_slot_arb | 8K | 105 |
 
 `make formal` passes eight tasks. The ordering proofs of brl_key (results
@@ -160,7 +156,7 @@ that its depth reaches a release or a move.
 `make mutants` runs the 30 deliberate test bugs of `dv/mutants/table.csv`,
 each on a copy of `rtl/` against its own unit test. 27 are killed, one is
 proved equivalent with eqy (row 5) and two are waived with their reasons
-(rows 17 and 23). The run took 283 s.
+(rows 17 and 23). The run took 287 s.
 
 `make pnr BUILD=small` lays out each unit alone (ASAP7, 400 MHz, both
 corners) and prints this table from `syn/signoff.sh`. Slack is in ps, taken
@@ -184,10 +180,12 @@ known after reset, and 13 commands and 26 lookups match the model.
 
 ## Known issues
 
-- brl_acl_upd (51,200 cells against 40K) and brl_acl_probe (52,820 against
-  50K) miss their cell budgets in `make synth BUILD=small UNIT=...`. These are
-  budget figures that no function or timing depends on, and the
-  microarchitecture notes break them down under "ACL engine and probe".
+- brl_acl_upd (52,750 cells against 40K) and brl_acl_probe (52,929 against
+  50K) miss their cell budgets in `make synth BUILD=small`. These are budget
+  figures that no function or timing depends on, and the microarchitecture
+  notes break them down under "ACL engine and probe". brl_acl_upd came out
+  1,550 cells larger than in the run before, after renames proven equivalent
+  and a change to when one counter loads, and the cause is not known.
 - The whole small build is not placed and routed, because it would need about
   53 GB where the machine has 23 GB. It is a layout that cannot run on this
   machine, so `make pnr BUILD=small` lays out each unit alone, which is allowed
