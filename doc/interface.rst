@@ -540,13 +540,44 @@ Counters
 ~~~~~~~~
 
 The registers from ``LOOKUPS`` to ``CPL_INVALID`` are the counters. They are 32
-bits wide, wrap, and count from reset or from the last counter clear. A clear
-takes effect in the clock after the later of the ``CONTROL`` write's address
-and data transfers. A lookup request or a completion transferred in that clock
-is not counted, and one transferred in any later clock is. The ``CPL_*``
-counters and ``LAST_ERROR`` change when a completion is transferred on the
-completion port, and ``MALFORMED`` a clock or more after the bad packet's last
-beat. A counter clear leaves ``LAST_ERROR`` alone, and only reset clears it.
+bits wide, wrap, and count from reset or from the last counter clear. Every
+counted event belongs to one clock, given in the table below as the clock of a
+handshake or a ready level sampled at the ports. A read whose address is
+accepted in clock *a* returns the events of every clock up to *a* minus the
+lag, and none of a later clock.
+
+===============  ==============================================================  ===
+Counter          Clock of the event                                              Lag
+===============  ==============================================================  ===
+``LOOKUPS``      The request handshake (``req_valid`` and ``req_ready``)         1
+``WALKS``        The clock in which a route walk takes the intake slot           1
+``BUBBLES``      The forced idle intake clock (``req_ready`` low)                0
+``MALFORMED``    The first clock after the bad packet's last beat in which       0
+                 ``cmd_tready`` is high
+``CPL_*``        The completion handshake (``cpl_tvalid`` and ``cpl_tready``)    0
+===============  ==============================================================  ===
+
+For example, a lookup accepted in clock 100 is returned by a read whose address
+is accepted in clock 101, and not by one accepted in clock 100. A completion
+transferred in clock 100 is returned by a read accepted in clock 100.
+
+A malformed packet is normally counted in the clock after its last beat.
+``cmd_tready`` can stay low after the last beat while earlier commands wait
+for their completions, and the packet is then counted in the first clock in
+which ``cmd_tready`` is high again. Every valid route command, and no other command,
+makes exactly one walk. A walk cannot be seen at the ports, but it always
+comes before its command's completion, so a read accepted in the clock of the
+completion or later counts it. ``LAST_ERROR`` changes with ``CPL_*``, and a
+read sees it with no lag.
+
+A counter clear takes effect in clock *x*, the clock after the later of the
+``CONTROL`` write's address and data transfers. Events of clock *x* and
+earlier are dropped, and events of every later clock are counted. A read whose
+address is accepted in clock *x* or later returns the cleared counts. Note that
+this puts a lookup accepted in clock *x* before the clear, while a malformed
+packet whose last beat is transferred in clock *x* is counted after it (its
+event clock is *x* + 1 or later). A counter clear leaves ``LAST_ERROR`` alone,
+and only reset clears it.
 
 Occupancy
 ~~~~~~~~~

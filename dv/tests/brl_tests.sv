@@ -626,6 +626,7 @@ module brl_tests;
   `BRL_TEST(init_ready_edge)
   `BRL_TEST(cmd_tags)
   `BRL_TEST(counter_clear_edge)
+  `BRL_TEST(malformed_clear_edge)
   `BRL_TEST(race_route_flap)
   `BRL_TEST(race_route_collapse)
   `BRL_TEST(race_host_trie)

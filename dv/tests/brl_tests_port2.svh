@@ -12,6 +12,7 @@ typedef struct packed {
   int cpl_invalid;
   int malformed_done;
   int malformed_sent;
+  int malformed_counted;
   int lookups;
   bit [31:0] last_error;
   int v4_low;
@@ -45,6 +46,10 @@ static int port_latency_checked;
 static bit res_ready_ring[RING_CLOCKS];
 static bit [127:0] port_beats[$];
 static int port_malformed_sent;
+static int port_malformed_counted;
+static bit port_malformed_waiting;
+static longint port_last_malformed_beat;
+static longint port_last_malformed_event;
 static longint snapshot_base;
 static port_counts_t snapshots[$];
 
@@ -63,6 +68,7 @@ static function automatic port_counts_t counts_now();
   counts.cpl_invalid = status_count[ST_INVALID];
   counts.malformed_done = malformed_count;
   counts.malformed_sent = port_malformed_sent;
+  counts.malformed_counted = port_malformed_counted;
   counts.lookups = brl_tb.u_sb.lookups_accepted;
   counts.last_error = {4'b0, last_error};
   counts.v4_low = route_count_v4;
@@ -97,6 +103,7 @@ static task automatic port_monitor();
     bit beat;
     bit [127:0] beat_data;
     bit beat_last;
+    bit command_ready;
     @(posedge brl_tb.clk);
     port_clock++;
     accepted = brl_tb.req_valid && brl_tb.req_ready;
@@ -105,6 +112,7 @@ static task automatic port_monitor();
     beat = brl_tb.cmd_tvalid && brl_tb.cmd_tready;
     beat_data = brl_tb.cmd_tdata;
     beat_last = brl_tb.cmd_tlast;
+    command_ready = brl_tb.cmd_tready;
     res_ready_ring[port_clock%RING_CLOCKS] = brl_tb.res_ready;
 
     if (!brl_tb.rst_n) begin
@@ -114,11 +122,19 @@ static task automatic port_monitor();
       port_last_result = -1;
       port_first_req_ready = -1;
       port_first_cmd_ready = -1;
+      port_malformed_waiting = 1'b0;
     end else begin
       if (brl_tb.req_ready && port_first_req_ready < 0) port_first_req_ready = port_clock;
       if (brl_tb.cmd_tready && port_first_cmd_ready < 0) port_first_cmd_ready = port_clock;
 
       if (brl_tb.cpl_tvalid && brl_tb.cpl_tready) port_last_cpl = port_clock;
+
+      // A bad packet counts in the first clock after its last beat with cmd_tready high
+      if (port_malformed_waiting && command_ready) begin
+        port_malformed_counted++;
+        port_malformed_waiting = 1'b0;
+        port_last_malformed_event = port_clock;
+      end
 
       // Command framing seen at the port
       if (beat) begin
@@ -127,7 +143,11 @@ static task automatic port_monitor();
         if (beat_last) begin
           cmd_t cmd;
           cmd = decode(port_beats);
-          if (cmd.malformed) port_malformed_sent++;
+          if (cmd.malformed) begin
+            port_malformed_sent++;
+            port_malformed_waiting = 1'b1;
+            port_last_malformed_beat = port_clock;
+          end
           port_beats.delete();
         end
       end
@@ -195,6 +215,10 @@ static task automatic port_watch_start();
   port_latency_checked = 0;
   port_beats.delete();
   port_malformed_sent = 0;
+  port_malformed_counted = 0;
+  port_malformed_waiting = 1'b0;
+  port_last_malformed_beat = -1;
+  port_last_malformed_event = -1;
   snapshots.delete();
   snapshot_base = 1;
   fork
@@ -690,11 +714,13 @@ static task automatic test_counter_clear_edge();
     if (lookups > 1 || notfound > 1)
       fail($sformatf("LOOKUPS %0d and CPL_NOTFOUND %0d after a clear and one event each", lookups,
                      notfound));
-    if (event_clock <= accept_clock && (lookups != 0 || notfound != 0))
-      fail($sformatf("events %0d clocks before the clear write was accepted were counted",
-                     accept_clock - event_clock));
-    if (event_clock >= valid_clock && (lookups != 1 || notfound != 1))
-      fail($sformatf("events %0d clocks after bvalid were not counted", event_clock - valid_clock));
+    // The clear takes effect in the clock after the write is accepted
+    if (event_clock <= accept_clock + 1 && (lookups != 0 || notfound != 0))
+      fail($sformatf("events %0d clocks after the clear write was accepted were counted",
+                     event_clock - accept_clock));
+    if (event_clock > accept_clock + 1 && (lookups != 1 || notfound != 1))
+      fail($sformatf("events %0d clocks after the clear write was accepted were not counted",
+                     event_clock - accept_clock));
     if (lookups != notfound)
       fail($sformatf(
            "lookup and completion in one clock, %0d after the clear write was accepted: LOOKUPS %0d, CPL_NOTFOUND %0d",
@@ -718,14 +744,101 @@ static task automatic test_counter_clear_edge();
   port_watch = 1'b0;
 endtask
 
+// A bad packet swept across a counter clear. It counts in the first clock after its last beat
+// with cmd_tready high, so a last beat in the clear's own clock is still counted.
+static task automatic test_malformed_clear_edge();
+  bit [31:0] malformed;
+  bit [31:0] invalid;
+  bit [1:0] resp;
+  bit [127:0] beats[$];
+  longint accept_clock;
+  longint valid_clock;
+  longint clear_clock;
+  int beat_offsets[$];
+  int counted[$];
+  bit seen_before;
+  bit seen_same;
+  bit seen_after;
+  string line;
+
+  start();
+  port_watch_start();
+  brl_tb.u_cmd.gap_max = 0;
+  brl_tb.u_cmd.cpl_ready_percent = 100;
+  seen_before = 1'b0;
+  seen_same = 1'b0;
+  seen_after = 1'b0;
+  for (int trial = 0; trial < 16; trial++) begin
+    int lead;
+    int lag;
+    longint beat_clock;
+    longint event_clock;
+    bit expected;
+
+    // Clear written lead clocks in, one-beat packet with a bad opcode lag clocks in
+    lead = (trial < 8) ? 8 - trial : 0;
+    lag = (trial < 8) ? 0 : trial - 8;
+    beats.delete();
+    beats.push_back({120'($urandom()), 8'hC3});
+    fork
+      begin
+        repeat (lead) @(posedge brl_tb.clk);
+        timed_write(REG_CONTROL, 32'h0000_0100, 4'h2, 0, 0, 0, resp, accept_clock, valid_clock);
+      end
+      begin
+        repeat (lag) @(posedge brl_tb.clk);
+        #(PORT_SKEW);
+        send_raw(beats);
+      end
+    join
+    check_equal("CONTROL clear response", resp, 2'b00);
+    control_written(32'h0000_0100, 4'h2);
+    wait_commands();
+    repeat (4) @(posedge brl_tb.clk);
+    clear_clock = accept_clock + 1;
+    beat_clock = port_last_malformed_beat;
+    event_clock = port_last_malformed_event;
+    if (beat_clock < 0 || event_clock <= beat_clock) begin
+      fail("no bad packet seen at the command port");
+      continue;
+    end
+    read_quiet(REG_MALFORMED, malformed);
+    read_quiet(REG_CPL_INVALID, invalid);
+    beat_offsets.push_back(int'(beat_clock - clear_clock));
+    counted.push_back(int'(malformed));
+
+    expected = event_clock > clear_clock;
+    if (malformed != 32'(expected))
+      fail($sformatf(
+           "bad packet with its last beat %0d clocks from the clear, counted in clock %0d: MALFORMED %0d",
+           beat_clock - clear_clock,
+           event_clock - clear_clock,
+           malformed
+           ));
+    expected = port_last_cpl > clear_clock;
+    if (invalid != 32'(expected))
+      fail($sformatf("invalid completion %0d clocks from the clear: CPL_INVALID %0d",
+                     port_last_cpl - clear_clock, invalid));
+    if (beat_clock < clear_clock) seen_before = 1'b1;
+    if (beat_clock == clear_clock) seen_same = 1'b1;
+    if (beat_clock > clear_clock) seen_after = 1'b1;
+  end
+  if (!seen_before || !seen_same || !seen_after)
+    fail($sformatf("sweep missed a side of the clear: before %0d, same clock %0d, after %0d",
+                   seen_before, seen_same, seen_after));
+  line = "";
+  foreach (beat_offsets[i]) line = {line, $sformatf(" %0d:%0d", beat_offsets[i], counted[i])};
+  $display("malformed_clear_edge: last beat from the clear clock, MALFORMED:%s", line);
+  port_watch = 1'b0;
+endtask
+
 // Registers read over and over while commands complete and lookups run
 static task automatic check_read(input bit [11:0] addr, input bit [31:0] data,
                                  input longint address_clock, input longint valid_clock);
-  port_counts_t low;
-  port_counts_t high;
-  bit found;
-  low  = counts_at(address_clock - 1);
-  high = counts_at(valid_clock);
+  port_counts_t previous;
+  port_counts_t exact;
+  previous = counts_at(address_clock - 1);
+  exact = counts_at(address_clock);
   case (addr)
     REG_ID: check_equal("ID under traffic", data, ID_VALUE);
     REG_VERSION: check_equal("VERSION under traffic", data, VERSION_VALUE);
@@ -745,36 +858,36 @@ static task automatic check_read(input bit [11:0] addr, input bit [31:0] data,
     REG_CONTROL: check_equal("CONTROL under traffic", data, 32'h9);
     REG_CPL_OK, REG_CPL_FULL, REG_CPL_NOTFOUND, REG_CPL_DUPLICATE, REG_CPL_INVALID: begin
       int index;
-      int low_count;
-      int high_count;
+      int expected;
       index = (addr - REG_CPL_OK) / 4;
-      low_count = (index == 0) ? low.cpl_ok : (index == 1) ? low.cpl_full :
-          (index == 2) ? low.cpl_notfound : (index == 3) ? low.cpl_duplicate : low.cpl_invalid;
-      high_count = (index == 0) ? high.cpl_ok : (index == 1) ? high.cpl_full :
-          (index == 2) ? high.cpl_notfound : (index == 3) ? high.cpl_duplicate : high.cpl_invalid;
-      if (data < low_count || data > high_count)
+      expected = (index == 0) ? exact.cpl_ok : (index == 1) ? exact.cpl_full :
+          (index == 2) ? exact.cpl_notfound : (index == 3) ? exact.cpl_duplicate :
+          exact.cpl_invalid;
+      if (data != expected)
         fail($sformatf(
-             "0x%03h read %0d, outside the %0d to %0d completions between address and response",
+             "0x%03h read %0d, %0d completions up to the address clock %0d",
              addr,
              data,
-             low_count,
-             high_count
+             expected,
+             address_clock
              ));
     end
     REG_MALFORMED:
-    if (data < low.malformed_done || data > high.malformed_sent)
+    if (data != exact.malformed_counted)
       fail($sformatf(
-           "MALFORMED read %0d, %0d completed and %0d sent",
+           "MALFORMED read %0d, %0d bad packets counted up to the address clock %0d",
            data,
-           low.malformed_done,
-           high.malformed_sent
+           exact.malformed_counted,
+           address_clock
            ));
-    REG_LOOKUPS: begin
-      port_counts_t early;
-      early = counts_at(address_clock - 3);
-      if (data < early.lookups || data > high.lookups)
-        fail($sformatf("LOOKUPS read %0d outside %0d to %0d", data, early.lookups, high.lookups));
-    end
+    REG_LOOKUPS:
+    if (data != previous.lookups)
+      fail($sformatf(
+           "LOOKUPS read %0d, %0d lookups accepted up to the clock before the address clock %0d",
+           data,
+           previous.lookups,
+           address_clock
+           ));
     REG_ROUTES_V4, REG_ROUTES_V6, REG_HOST_ROUTES: begin
       int least;
       int most;
@@ -797,17 +910,10 @@ static task automatic check_read(input bit [11:0] addr, input bit [31:0] data,
       if (int'(data) < least || int'(data) > most)
         fail($sformatf("0x%03h read %0d outside %0d to %0d", addr, data, least, most));
     end
-    REG_LAST_ERROR: begin
-      found = 1'b0;
-      for (longint clock = address_clock - 1; clock <= valid_clock && !found; clock++) begin
-        port_counts_t counts;
-        counts = counts_at(clock);
-        if (counts.last_error == data) found = 1'b1;
-      end
-      if (!found)
-        fail($sformatf("LAST_ERROR read 0x%08h, never its value between address and response",
-                       data));
-    end
+    REG_LAST_ERROR:
+    if (data != exact.last_error)
+      fail($sformatf("LAST_ERROR read 0x%08h, 0x%08h at the address clock %0d", data,
+                     exact.last_error, address_clock));
     default: begin
       if (addr >= REG_FREE_WORDS && addr <= REG_FREE_WORDS + 12'h40) begin
         int bank;

@@ -276,7 +276,6 @@ static task automatic test_regs_counter_scope();
   bit [31:0] walks;
   bit [31:0] bubbles;
   bit [31:0] lookups;
-  bit [31:0] data;
   acl_mask_t mask;
 
   start();
@@ -285,6 +284,7 @@ static task automatic test_regs_counter_scope();
   reg_read(REG_WALKS, walks);
   reg_read(REG_BUBBLES, bubbles);
   reg_read(REG_LOOKUPS, lookups);
+  check_equal("WALKS after one route add from reset", walks, 1);
 
   // Lookups alone, one a clock with the result port free
   brl_tb.u_lookup.load_percent = 100;
@@ -336,9 +336,13 @@ static task automatic test_regs_counter_scope();
   reg_expect(REG_MALFORMED, 0, "MALFORMED after argument errors");
   reg_expect(REG_CPL_INVALID, status_count[ST_INVALID], "CPL_INVALID after argument errors");
   check_equal("model invalid count", status_count[ST_INVALID], 2);
-  reg_read(REG_WALKS, data);
-  $display("regs_counter_scope: WALKS %0d after one route add and %0d after the invalid one",
-           walks, data);
+  reg_expect(REG_WALKS, walks, "WALKS after an invalid route add");
+
+  // One walk per valid route command, whatever its status
+  route_add(.vrf(1), .pfx(v4(10, 1, 0, 0)), .len(16), .nh(20'h00117));
+  route_del(.vrf(1), .pfx(v4(10, 9, 0, 0)), .len(16));
+  wait_commands();
+  reg_expect(REG_WALKS, walks + 2, "WALKS after a duplicate add and a delete not found");
 endtask
 
 // Reserved bits, fields a command does not use, and address bits beyond the length
