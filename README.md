@@ -125,10 +125,10 @@ from the current sources. These come from older ones:
 | Slack at banks of more than 32 macros, large build | at least 500 ps into and out of the macros, before placement | all 12 banks meet. Into the macros from +868 ps (result lanes) to +1,718 ps (host ways), and out of them from +1,434 ps (host way 1) to +1,887 ps (result lane 0) | `make synth BUILD=large` |
 | Small build on other seeds | every test passes | all 20 tests of that time pass at seeds 1 to 8, 11 and 17 on one compile (201 passed with `hash_columns`). One seed's tests take 82 to 303 s of simulation in all | `make test BUILD=small EXTRA_SEEDS="1 2 3 4 5 6 7 8 17"` |
 | Large build on other seeds | every test passes | the 21 tests of that time pass at seeds 1 to 5 | `make test BUILD=large SEED=n` |
-| Line and branch coverage | 90% each | 98.8% of lines (2,363 of 2,391) and 98.9% of branches (712 of 720), with 55 of 55 cover points hit | `make coverage` |
+| Line and branch coverage | 90% each | 98.8% of lines (2,397 of 2,425) and 98.9% of branches (728 of 736), with 55 of 55 cover points hit | `make coverage` |
 | Simulation speed, large build, 90% lookups | 20,000 clocks per second | 20,410 and 28,814 (`route_random` in two CI runs) and 21,378 (`route_random` in `make perf`). Long tests 22,017 (`cap_acl`), 24,061 (`perf_acl_load`) and 25,964 (`cap_host`) | every test prints it (`make test`, `make perf`) |
-| Top-level tests on the SRAM macro grid, small build | every test passes | all 32 pass at seed 11. The 29 other than the hazard tests also pass at seeds 17, 1, 2 and 3, on the sources before the allocator's reserve table moved to its own module | `make test-macros`, `make test-builds` |
-| CI wall-clock time | about 30 minutes with coverage, formal and mutants (10 minutes for lint, test and elab alone) | 1,373 s (23 min) for all six targets on a clean clone with an empty HOME and two layouts running beside it, of which `make test-builds` with the macro-grid run took 859 s. The last run without the macro grid and the hazard tests took 571 s in all | `.ci/run` |
+| Top-level tests on the SRAM macro grid, small build | every test passes | all 32 pass at seeds 11 and 17 in CI. On older sources the 29 other than the hazard tests also passed at seeds 1, 2 and 3 | `make test-macros`, `make test-builds` |
+| CI wall-clock time | about 30 minutes with coverage, formal and mutants (10 minutes for lint, test and elab alone) | 1,132 s (19 min) for all six targets on a clean clone with an empty HOME, with three layout runs and a synthesis beside it, of which `make test-builds` took 769 s (131 small runs at seeds 11 and 17, 66 large, 65 on the macro grid) | `.ci/run` |
 
 Cells per unit in the small build, before buffering:
 
@@ -156,7 +156,7 @@ that its depth reaches a release or a move.
 `make mutants` runs the 30 deliberate test bugs of `dv/mutants/table.csv`,
 each on a copy of `rtl/` against its own unit test. 27 are killed, one is
 proved equivalent with eqy (row 5) and two are waived with their reasons
-(rows 17 and 23). The run took 287 s.
+(rows 17 and 23). The run took 192 s in the last CI run.
 
 `make pnr BUILD=small` lays out each unit alone (ASAP7, 400 MHz, both
 corners) and prints this table from `syn/signoff.sh`. Slack is in ps, taken
@@ -170,13 +170,33 @@ and macros. Cells include the buffers of layout.
 | brl_cmd | 8,596 | 0 | 1,221 | +742.7 | +14.4 | +1,110.2 | +19.3 | 0 | pass |
 | brl_alloc | 12,424 | 9 | 13,817 | +355.9 | +38.2 | +939.1 | +18.1 | 0 | pass |
 | brl_lpm_upd | 26,982 | 0 | 3,197 | +78.1 | +16.9 | +827.4 | +18.7 | 0 | pass |
-| brl_lpm_pipe | 114,595 instances after repair | 84 | | -2,581 after repair | | | | | miss after two runs (see known issues) |
-| brl_acl_upd | 79,918 instances after repair | 1 | | +462 register to register after repair | | | | | first run stopped in global routing |
-| brl_acl_probe | | 48 | | | | | | | first run stopped in placement |
+| brl_lpm_pipe | 114,595 instances after repair | 84 | | -2,581 after repair | | | | | miss after two runs |
+| brl_acl_upd | | 1 | | +213 after clock-tree synthesis | +50.6 | +836 | +19.8 | | miss after two runs, global routing not finished |
+| brl_acl_probe | | 48 | | | | | | | miss after two runs, global placement not finished |
+
+The figures of the three misses are their best ones, from the runs' own
+databases with estimated wires. brl_acl_upd's second run reached global
+routing after clock-tree synthesis (figures at both corners with a propagated
+clock and wires estimated from placement), and its router was still working
+through congestion after more than an hour when the run was stopped.
+brl_acl_probe's second run spent over 100 minutes in global placement. Each
+of them took its macros with a 2 um halo. `syn/config.mk` now keeps 6 um
+around every macro, with which brl_lpm_pipe's detailed placement legalizes at
+the default reach (see "Physical design" in the microarchitecture notes).
+
+The layouts predate most current sources. brl_slot_arb, brl_key, brl_cmd,
+brl_alloc and brl_lpm_upd were laid out before the RAM wrapper's tile select
+loaded on writes too, before the lookup latency became 38 and before the
+route engine's two-clock reads. brl_lpm_pipe's two runs had the old pipe, and
+the current one, with every bank address and read data output from a flop,
+has not been laid out. The ACL units ran from the sources of the last CI run
+before this one, before the renames (proven equivalent) and, in brl_acl_upd,
+before the rule count of the staged version moved to the commit.
 
 The gate-level check (`make gates`) passes on the netlist of `make synth
-BUILD=small`. Started from unknown values in Icarus, every control output is
-known after reset, and 13 commands and 26 lookups match the model.
+BUILD=small` of the current sources. Started from unknown values in Icarus,
+every control output is known after reset, and 13 commands and 26 lookups
+match the model. It took 15 minutes.
 
 ## Known issues
 
@@ -190,14 +210,17 @@ known after reset, and 13 commands and 26 lookups match the model.
   53 GB where the machine has 23 GB. It is a layout that cannot run on this
   machine, so `make pnr BUILD=small` lays out each unit alone, which is allowed
   for a design past 40,000 cells.
-- The layouts of brl_acl_upd and brl_acl_probe are not finished, because each
-  takes longer than the time it had beside the others. They are layouts not
-  yet run to the end, and brl_acl_upd had no negative slack after repair with
-  estimated wires.
+- brl_acl_upd and brl_acl_probe miss their layouts after two runs each,
+  because a run takes longer than the machine could give it beside the other
+  work. These are layouts not run to the end, not timing or function
+  failures, and brl_acl_upd had no negative slack after clock-tree synthesis.
 - brl_lpm_pipe misses setup in its layout after two runs (table above). It is
-  a timing miss of the unit's layout and not of its function, and the RTL and
-  floorplan fix given under "Physical design" in the microarchitecture notes
-  has not been made yet.
+  a timing miss of the unit's old layout and not of its function. The RTL now
+  starts every bank address and read data output at a flop and the floorplan
+  leaves rows between macros, but that design has not been laid out.
+- The layouts of the other units predate the current sources (see under the
+  layout table). They are figures of older logic, and the changed units pass
+  every test and synthesis at 400 MHz.
 - The port delays of a unit's layout are referenced to the clock pin of its
   first flop by name, and in brl_key the flop clocks differ by up to about
   100 ps. A port budget can be off by that much, which is a constraint error
@@ -278,3 +301,10 @@ known after reset, and 13 commands and 26 lookups match the model.
   `route_random`'s mix, in node banks 9 and 10. It has no rated route count,
   every lookup matched the model, and CI's 2,000 commands stay below the limit
   (details under "Level profile" in the microarchitecture notes).
+- An IPv6 /128 walk still reads both host ways, although its report now
+  carries only the bucket addresses. It costs power in a slot that no lookup
+  or update wanted, and no result depends on it.
+- A counter clear drops a lookup accepted in its own clock but counts a
+  malformed packet whose last beat falls in that clock. The interface
+  specification states both edges, so software sees a defined count either
+  way.
