@@ -106,9 +106,9 @@ from the current sources. These come from older ones:
 |---|---|---|---|
 | Lookup latency | at most 48, identical | 38 clocks for every lookup, both builds | `latency_throughput` and every top-level test (`make test`) |
 | Throughput, no updates | 1 result per clock | 3,999 results in 3,999 clocks | `latency_throughput` (`make test`) |
-| Throughput, both engines saturated | at least 31 per 32 clocks | worst 32-clock window 31, and 7,964 results in 8,174 clocks (small) and in 8,172 (large) | `latency_throughput` (`make test`) |
+| Throughput, both engines saturated | at least 31 per 32 clocks | worst 32-clock window 31, and 7,963 results in 8,173 clocks (small) and in 8,171 (large) | `latency_throughput` (`make test`) |
 | Route command at 90% lookups | at most 400 clocks on a 100K-prefix table | mean 129.3 clocks per add (106 adds) and 132.3 per delete (94 deletes) on the loaded table of 79,872 IPv4 and 20,128 IPv6 prefixes. 1,000 commands back to back complete 123.8 clocks apart. The load took 127.4 clocks per prefix with no table full | `perf_route_mix` (`make perf`, large build, 33 min) |
-| Route command at 100% lookups | none | mean 382.3 clocks (small) and 385.8 (large) over 114 commands | `latency_throughput` (`make test`) |
+| Route command at 100% lookups | none | mean 390.6 clocks (small) and 393.4 (large) over 114 commands | `latency_throughput` (`make test`) |
 | ACL insert at 50% load, 90% lookups | at most 200 clocks | mean 34.7 clocks over 1,638 inserts from 45% to 50% load (large), and 35.4, 35.5 and 35.4 at seeds 1, 2 and 3. 95.4 over 204 inserts (small). 24.6 (small) and 29.5 (large) in the unit test | `perf_acl_load` (`make perf`), `unit_acl_upd` (`make test`) |
 | ACL command after a commit | none | accepted 5 clocks after the commit completes, after batches of 16, 200 and 1,000 adds, and completed 407, 4,931 and 22,706 clocks later, behind the cleanup | `perf_acl_load` (`make perf`, large build) |
 | ACL capacity | 16K rules | 16,384 rules over 16 tuples with no table full, and every rule matches (seeds 11, 1, 2 and 3) | `cap_acl` (`make perf`, large build, 39 s) |
@@ -126,7 +126,7 @@ from the current sources. These come from older ones:
 | Small build on other seeds | every test passes | all 20 tests of that time pass at seeds 1 to 8, 11 and 17 on one compile (201 passed with `hash_columns`). One seed's tests take 82 to 303 s of simulation in all | `make test BUILD=small EXTRA_SEEDS="1 2 3 4 5 6 7 8 17"` |
 | Large build on other seeds | every test passes | the 21 tests of that time pass at seeds 1 to 5 | `make test BUILD=large SEED=n` |
 | Line and branch coverage | 90% each | 98.8% of lines (2,397 of 2,425) and 98.9% of branches (728 of 736), with 55 of 55 cover points hit | `make coverage` |
-| Simulation speed, large build, 90% lookups | 20,000 clocks per second | 20,410 and 28,814 (`route_random` in two CI runs) and 21,378 (`route_random` in `make perf`). Long tests 22,017 (`cap_acl`), 24,061 (`perf_acl_load`) and 25,964 (`cap_host`) | every test prints it (`make test`, `make perf`) |
+| Simulation speed, large build, 90% lookups | 20,000 clocks per second | 20,107 (`route_random` in the last CI run, with three layout runs beside it), 20,410 and 28,814 in earlier CI runs and 21,378 (`route_random` in `make perf`). Long tests 22,017 (`cap_acl`), 24,061 (`perf_acl_load`) and 25,964 (`cap_host`) | every test prints it (`make test`, `make perf`) |
 | Top-level tests on the SRAM macro grid, small build | every test passes | all 32 pass at seeds 11 and 17 in CI. On older sources the 29 other than the hazard tests also passed at seeds 1, 2 and 3 | `make test-macros`, `make test-builds` |
 | CI wall-clock time | about 30 minutes with coverage, formal and mutants (10 minutes for lint, test and elab alone) | 1,132 s (19 min) for all six targets on a clean clone with an empty HOME, with three layout runs and a synthesis beside it, of which `make test-builds` took 769 s (131 small runs at seeds 11 and 17, 66 large, 65 on the macro grid) | `.ci/run` |
 
