@@ -3,7 +3,7 @@ BUILD ?= small
 SEED ?= 11
 # Seeds run after SEED on the same compile, as in make test EXTRA_SEEDS="3 5"
 EXTRA_SEEDS ?=
-# A test build is reused while its sources and flags are unchanged, and REBUILD=1 compiles it anyway
+# REBUILD=1 compiles a test build even when its sources and flags are unchanged
 REBUILD ?=
 JOBS ?= $(shell nproc)
 OUT := build/$(BUILD)
@@ -14,16 +14,16 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 
-# Verilator options shared by every simulation build; run_tests.sh compiles the C++.
+# Simulation options
 # Loops of up to 256 passes are unrolled, so that the package's 128-bit prefix
 # masks become constant compares rather than a loop run in every clock.
 SIM_FLAGS := --assert -Wall -Wno-fatal --x-assign unique --x-initial unique -O2 \
 	--unroll-count 256 --output-split 20000 --output-split-cfuncs 2000
 
-# make test COVERAGE=1 adds these, and make coverage COVERAGE_FROM=build/<build> merges that run
+# Added by make test COVERAGE=1, and merged by make coverage COVERAGE_FROM=build/<build>
 COVERAGE_FLAGS := --coverage-line --coverage-user
 
-# Top-level tests run by make test, and those outside CI
+# CI test lists
 TOP_TESTS ?= $(shell cat dv/tests/ci_tests.txt 2>/dev/null)
 UNIT_TESTS ?= $(shell cat dv/unit/ci_units.txt 2>/dev/null)
 
@@ -48,15 +48,9 @@ test:
 	  SIM_FLAGS="$(SIM_FLAGS)$(if $(COVERAGE), $(COVERAGE_FLAGS))" \
 	  UNIT_TESTS="$(UNIT_TESTS)" TOP_TESTS="$(TOP_TESTS)" dv/scripts/run_tests.sh
 
-# The small build's top-level tests also run on the macro grid that synthesis
-# builds (BRL_SYNTH_MACROS with the models in dv/macros), so that the tile
-# multiplexers and macro shapes carry the same traffic as the plain arrays.
-# Every route, ACL, race, reset and hazard test runs there, and so does every
-# other CI test that makes over 300,000 macro accesses per CPU second at seed
-# 11. The rest, mostly register and port tests, make under 150,000. The
-# hazard tests join because they give the update engines a read and a write of
-# one bank in consecutive clocks. The compile is most of the cost, because the
-# tests take under a minute of CPU time together.
+# Top-level tests on the synthesis macro grid
+# The tests are those that load the banks most, plus the hazard tests, which
+# give the update engines a read and a write of one bank in consecutive clocks.
 MACRO_TESTS ?= $(filter route_% acl_% race_% reset_% hazard_% latency_throughput \
 	cpl_backlog reg_reads_busy cmd_long_packets,$(TOP_TESTS))
 
@@ -65,11 +59,10 @@ test-macros:
 	  JOBS=$(JOBS) REBUILD=$(REBUILD) \
 	  SIM_FLAGS="$(SIM_FLAGS)" UNIT_TESTS="" TOP_TESTS="$(MACRO_TESTS)" dv/scripts/run_tests.sh
 
-# Both builds and the macro run at once, each with half the jobs, because the
-# macro run compiles as much as a build; the count lines close the output.
-# COVERAGE_BUILD names the build that is compiled with coverage, and
-# EXTRA_SEEDS_BUILD the one that also runs EXTRA_SEEDS (the macro run follows
-# the small build).
+# Both builds and the macro run at once
+# Each gets half the jobs, because the macro run compiles as much as a build.
+# COVERAGE_BUILD is compiled with coverage, and EXTRA_SEEDS_BUILD also runs
+# EXTRA_SEEDS (the macro run follows the small build).
 COVERAGE_BUILD ?=
 EXTRA_SEEDS_BUILD ?=
 RUNS := $(BUILDS) small-macros
@@ -113,12 +106,10 @@ elab:
 	  echo "elab: $$b clean"; \
 	done
 
-# SymbiYosys proofs at small sizes. Every task of a proof is one job, two at a
-# time, each under its own time limit. A task that fails, times out or cannot
-# start fails its proof and the target. Each task gets its own prefix, because
-# sby keeps a status database per prefix that two tasks cannot share. The
-# limit stops a hung solver. The ACL move tasks take 3 to 5 minutes alone and
-# over 15 beside CI's simulation builds on a busy machine, so we allow 30.
+# SymbiYosys proofs, one job per task
+# Each task gets its own prefix, because sby keeps a status database per prefix
+# that two tasks cannot share. The ACL move tasks take 3 to 5 minutes alone and
+# over 15 beside CI's simulation builds, so the limit is 30 minutes.
 FORMAL_PROOFS ?= brl_key brl_slot_arb brl_cmd brl_acl_move brl_free_list
 FORMAL_TIMEOUT ?= 1800
 FORMAL_JOBS ?= 2

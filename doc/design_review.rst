@@ -1,18 +1,15 @@
 Design review
 =============
 
-The architecture was reviewed before design work by engineers who had only
-the requirements and the architecture. They worked concrete cases through it
-and reported the faults they could show, each with its failing case. Later
-changes to the allocator, the ACL compare timing, the cleanup list and the cell
-budgets were reviewed the same way. Rows 16 and 17 came from the first
-full-size run of ``perf_route_mix`` and from the ACL move proof, and they are
-kept here because their fixes changed the architecture.
+Every row below is a fault found in the design or its documents, shown by a
+concrete case that fails, with its severity, how the design answers it and the
+test or run that covers it. Rows 16 and 17 were found by the first full-size run of
+``perf_route_mix`` and by the ACL move proof, and they are kept here because
+their fixes changed the architecture.
 
-Each row gives the fault, how the design answers it and the test or run that
-covers it. Test names are top-level tests (``make test``, selected by
-``+TEST=``), unit testbenches (``unit_<name>``) or make targets. Where a run
-does not yet pass, the README lists it as a known issue.
+Tests are top-level tests (``make test``, picked by ``+TEST=``), unit
+testbenches (``unit_<name>``) or make targets. A covering run that does not
+pass yet is also listed under the README's known issues.
 
 .. list-table::
    :header-rows: 1
@@ -25,8 +22,8 @@ does not yet pass, the README lists it as a known issue.
      - Covering test or run
    * - 1
      - An IPv6 ACL stage add carries about 403 bits of key, mask, priority,
-       rule index, action, tuple, tag and opcode, which do not fit in three
-       128-bit beats, so every such add would be rejected or truncated.
+       rule index, action, tuple, tag and opcode. Three 128-bit beats cannot
+       hold them, so every such add would be rejected or truncated.
      - high
      - The opcode fixes the beat count, and ACL stage add and delete take
        four beats.
@@ -44,39 +41,40 @@ does not yet pass, the README lists it as a known issue.
        (``make perf``)
    * - 3
      - Two-way cuckoo tables with two-entry buckets stop near 90% load and
-       four-entry buckets near 98%, so 16K rules in 16 x 1,024 slots and 64K
-       host routes in 64K slots can never be reached.
+       with four-entry buckets near 98%. 16K rules in 16 x 1,024 slots and
+       64K host routes in 64K slots can never be reached.
      - high
-     - Tuples and host ways have twice the rated slots, so the rated capacity
-       is 50% load.
+     - Tuples and host ways have twice the rated slots, and the rated
+       capacity is 50% load.
      - ``acl_fill``, and ``cap_acl`` and ``cap_host`` on the large build
        (``make perf``)
    * - 4
-     - A delete that shrinks an array needs a new block. With the last free
-       block just taken and in quarantine, or with free space fragmented, the
-       delete returned table full, and every later delete did too.
+     - A delete that shrinks an array needs a new block. When the last free
+       block has just been taken and sits in quarantine, or free space is
+       fragmented, the delete returns table full, and every later delete does
+       too.
      - high
      - An allocation waits for its bank's quarantine before answering
-       out-of-memory, and every bank keeps a delete reserve of one block per
-       size that only deletes use and that the delete's own freed array
-       refills. Deletes never fail for memory.
-     - ``unit_lpm_upd`` and ``unit_alloc`` (fill to out-of-memory and then
+       out-of-memory. Every bank keeps a delete reserve of one block per size,
+       which only deletes use and which the delete's own freed array refills.
+       Deletes never fail for memory.
+     - ``unit_lpm_upd`` and ``unit_alloc`` (fill to out-of-memory, then
        delete everything, with the first two deletes back to back at one
        reserve size), ``race_route_oom`` (small build)
    * - 5
-     - Cleanup after a commit visited only buckets, so a rule placed in the
-       stash stayed live in one version, vanished at the next commit and was
-       freed, and stash entries deleted in staging were never freed.
+     - Cleanup after a commit visits only buckets. A rule placed in the stash
+       stays live in one version, vanishes at the next commit and is freed,
+       and stash entries deleted in staging are never freed.
      - high
      - Every commit also cleans every stash entry of every tuple, in one
        clock because the stash is in flops.
      - ``unit_acl_upd`` (stash rule across two unrelated commits, stash rule
        deleted and its slot reused)
    * - 6
-     - Quarantine and completion were counted from the clock a commit was
+     - Quarantine and completion are counted from the clock a commit is
        issued. A commit can wait up to 31 clocks for a slot, so a lookup that
-       read the old parent could read a released array, and a lookup after
-       the completion could still see the old table.
+       read the old parent can read a released array, and a lookup after the
+       completion can still see the old table.
      - high
      - The arbiter's grant of a write is its performed strobe. Quarantine and
        the completion start from the clock the commit is performed.
@@ -88,39 +86,38 @@ does not yet pass, the README lists it as a known issue.
      - The small build comes to about 60K cells, above what the flow routes
        comfortably.
      - medium
-     - The budget is stated, and result FIFO and delay lines stay small.
+     - The budget is stated, and the result FIFO and delay lines stay small.
      - ``make synth BUILD=small`` cell count per unit (two units over
        budget), ``make pnr BUILD=small``
    * - 8
      - Free blocks never merge. A route flapping in one node takes a two-slot
-       array from bump space and leaves a one-slot block each time, so after
+       array from bump space and leaves a one-slot block each time, and after
        about 16,000 flaps no two-slot block is left. Adding /24s to 16,384
        nodes in rotation on the large build likewise strands about 460K slots
        in small blocks and fills the table near 123K routes.
      - high
      - The delete reserve is refilled from its own size's free list before a
        freed array is split, which keeps a flapping route's arrays whole.
-       Rotated loading still stranded space until free blocks merged
-       (row 10).
+       Rotated loading is answered by row 10.
      - ``route_flap`` (``make perf``), and ``rotated_fill`` for the merge
    * - 9
      - An IPv4 lookup normalized to bits [127:96] can equal an IPv6 host
-       route's address in the same VRF, and the host ways compared only VRF
-       and address, so the lookup returned the host route with length 128.
+       route's address in the same VRF. The host ways compare only VRF and
+       address, so the lookup returns the host route with length 128.
      - high
      - A host-way hit counts only for IPv6 lookups, and IPv4 lookups do not
        read the host ways.
      - ``v4_v6_host_alias``, ``unit_pipe``
    * - 10
-     - Row 8 with its fix: with the reserve refilled first, a flapping
-       route keeps its arrays whole, but /24s added to 1,024 nodes in rotation
-       still filled the small build's result bank at 7,625 of 16,384 routes,
-       because neighbouring free blocks never merged.
+     - With the reserve of row 8 refilled first, a flapping route keeps its
+       arrays whole, but /24s added to 1,024 nodes in rotation still fill the
+       small build's result bank at 7,625 of 16,384 routes, because
+       neighbouring free blocks never merge.
      - high
      - Every bank is cut into pages of 32 granules with a free map each, and
        pages are listed by their longest free run in the allocator's own RAM.
-       A release sets its bits in the free map, so free neighbours merge by
-       construction and an emptied page is whole again.
+       A release sets its bits in the free map, so free neighbours merge and
+       an emptied page is whole again.
      - ``rotated_fill``, ``route_churn``, ``route_flap``, ``unit_alloc``
        (merge with the left, the right and both neighbours)
    * - 11
@@ -129,22 +126,22 @@ does not yet pass, the README lists it as a known issue.
        new rule.
      - high
      - A stage command completes only after every write it issued has been
-       performed at its bank, so a commit behind it cannot flip over a queued
-       write.
+       performed at its bank, and a commit behind it cannot flip over a
+       queued write.
      - ``acl_commit_behind_stage`` (100% lookup load, writes held back to the
        forced bubble), ``unit_acl_upd``
    * - 12
-     - The whole small build, about 190K cells after the area work, needs
-       about 54 GB to place and route, so a layout of the whole build could
-       never pass on the 24 GB machines the flow runs on.
+     - The whole small build, about 190K cells at its budget, needs about
+       57 GB to place and route, far more than the 23 GB of the machine the
+       flow runs on, and a layout of the whole build could never pass there.
      - high
      - ``make pnr BUILD=small`` lays out every unit of the small build alone
        from the one configuration and SDC. The whole-build layout is listed as
        not run, with its cell count and the memory it would need.
      - ``make pnr BUILD=small`` (five units pass, ``brl_lpm_pipe`` misses
-       timing and the two ACL units are not finished)
+       timing and the two ACL units have not finished)
    * - 13
-     - The ACL stash, 32 entries of 353 bits in the small build, was in no
+     - The ACL stash, 32 entries of 353 bits in the small build, is in no
        unit's budget and costs about 22.6K cells as flops with a multiplexer
        per bit.
      - medium
@@ -163,30 +160,30 @@ does not yet pass, the README lists it as a known issue.
        on the large build (``make perf``)
    * - 15
      - With only match, priority, rule index and action registered after the
-       bucket compare, the version filter had no live bits left to test, so
-       staged rules would match before their commit.
+       bucket compare, the version filter has no live bits left to test, and
+       staged rules match before their commit.
      - low
      - The live bit of the lookup's version is ANDed into each match in the
        compare clock.
      - ``acl_basic`` (lookups between stage and commit), ``unit_probe``
    * - 16
-     - The first level profile of the large build gave level 10 only 16,384
-       words, while every IPv6 prefix longer than /44 needs its own level-10
-       node in a random table. ``perf_route_mix`` answered table full from
-       about 98,000 of its 100,000 prefixes with 416K node words free, and
-       level 11 could not hold 64K lone /48s beside its delete reserve.
+     - A level profile that gives level 10 of the large build only 16,384
+       words fails, because every IPv6 prefix longer than /44 needs its own
+       level-10 node in a random table. ``perf_route_mix`` answered table full
+       from about 98,000 of its 100,000 prefixes with 416K node words free,
+       and level 11 could not hold 64K lone /48s beside its delete reserve.
      - high
-     - The split was sized again from node counts of the full-size test
-       tables, with about twice the largest need at each busy level and
-       131,072 words at level 11. The node pointer follows the deepest bank
-       (17 bits in the large build).
+     - The split is sized from node counts of the full-size test tables, with
+       about twice the largest need at each busy level and 131,072 words at
+       level 11. The node pointer follows the deepest bank (17 bits in the
+       large build).
      - ``level_profile`` (``make test``, both builds), ``perf_route_mix``,
        ``cap_routes`` and ``cap_v6_48`` on the large build (``make perf``)
    * - 17
-     - Way 1 of the ACL hash, a CRC-16 cut to the index width, gave the same
+     - Way 1 of the ACL hash, a CRC-16 cut to the index width, gives the same
        index change for destination-port bits 1 to 7 and several other key
-       bits, so rules that differ only in those bits shared a way-1 bucket
-       and the cuckoo lost capacity. The host hash had the same fault.
+       bits. Rules that differ only in those bits share a way-1 bucket and the
+       cuckoo loses capacity. The host hash has the same fault.
      - medium
      - Each index is the folded key modulo a primitive polynomial of the
        index width, with a different polynomial per way.
@@ -195,63 +192,62 @@ does not yet pass, the README lists it as a known issue.
    * - 18
      - ``brl_lpm_copy`` and ``brl_lpm_host`` each declare their own
        ``UPD_READ_CLOCKS`` (2), which hides the constant of the same name in
-       ``brl_pkg``. If the pipe ever returns update reads one clock later and
-       the package says 3, the route engine still takes copied words and host
+       ``brl_pkg``. If the pipe returns update reads one clock later and the
+       package says 3, the route engine still takes copied words and host
        buckets after 2 clocks, which are the words of other accesses, and no
        checker of the pipe sees it.
      - low
      - Both local declarations are removed, and the engine takes the delay
        from ``brl_pkg``.
      - ``unit_lpm_upd`` (its bank model returns read data after the bench's
-       own delay and noise in every other clock), ``stage_deep_copy``,
+       own delay, with noise in every other clock), ``stage_deep_copy``,
        ``hazard_host_moves``. A copy of ``brl_lpm_copy`` with the delay set
        to 3 fails ``stage_deep_copy``, ``hazard_route_copy`` and four other
        route tests.
    * - 19
-     - The build check of ``brl_acl_probe`` still compares its reduction
-       stage (``STG_RESULT``) with ``STG_MERGE``, while its delay line now
-       ends at ``STG_ACL_OUT``. A stage plan with ``STG_ACL_OUT`` below
+     - The build check of ``brl_acl_probe`` compares its reduction stage
+       (``STG_RESULT``) with ``STG_MERGE``, while its delay line ends at
+       ``STG_ACL_OUT``. A stage plan with ``STG_ACL_OUT`` below
        ``STG_RESULT`` passes the check and fails later on a delay line of no
        stages.
      - low
-     - Compare with ``STG_ACL_OUT``. The check only runs at elaboration, so
-       the netlist and the running layout of the probe stay valid.
+     - Compare with ``STG_ACL_OUT``. The check runs only at elaboration and
+       changes no netlist.
      - ``make lint`` and ``make elab`` on both builds
    * - 20
-     - The design notes still give the old timing in sections that the
-       change did not touch. The formal build is said to have a lookup
-       latency of 9 and a quarantine of 10 clocks (now 10 and 11), the ACL
-       move proof names ``STG_MERGE`` as its result cycle (now
-       ``STG_ACL_OUT``, still 7), and the layout notes say that neither
+     - The microarchitecture notes give old timing in sections that the
+       latency change did not touch. The formal build is said to have a
+       lookup latency of 9 and a quarantine of 10 clocks (10 and 11 are
+       right), the ACL move proof names ``STG_MERGE`` as its result cycle
+       (``STG_ACL_OUT``, still 7), and the layout notes say that neither
        timing fix has been made. The README gives a latency of 37 clocks in
        three places.
      - low
-     - Update the figures from the runs of the merged design, each with the
+     - Restate the figures from runs of the current design, each with the
        target that measured it.
-     - Reading of the merged documents
+     - No test, a text change in the microarchitecture notes and the README
    * - 21
      - The lookup pipeline notes say that ``pipe_arb_node_use`` comes from
        flops through one AND. At levels 1 to 15 it is the registered
        child-found bit ANDed with a compare of the 5-bit level limit against
        the level number, and at level 0 two flops ANDed with a zero test of
-       the limit. The path is a few gates either way, so only the text is
+       the limit. The path is a few gates either way, and only the text is
        wrong.
      - low
      - Say "through a few gates", as the bank sharing notes do.
-     - Reading of the merged documents
+     - No test, a text change in the microarchitecture notes
    * - 22
      - The synthesis notes say that every bank of more than 32 macros keeps
-       500 ps of slack out of its macros. That comes from a large-build run
-       of the pipeline before the child address moved into the read cycle,
-       which now puts a masked popcount and a 12-bit add (17-bit in the
-       large build) behind the macro outputs of L4 to L7, L10 and L11. In
-       ``make synth BUILD=small UNIT=brl_lpm_pipe`` the worst path from a
-       level bank now ends at the child address register with 1,269 ps of
-       slack (level 4), against 1,935 ps into the word register of the same
-       level.
+       500 ps of slack out of its macros. That figure comes from a large-build
+       run from before the child address moved into the read cycle, which puts
+       a masked popcount and a 12-bit add (17-bit in the large build) behind
+       the macro outputs of L4 to L7, L10 and L11. In ``make synth
+       BUILD=small UNIT=brl_lpm_pipe`` the worst path from a level bank ends
+       at the child address register with 1,269 ps of slack (level 4),
+       against 1,935 ps into the word register of the same level.
      - low
      - Run ``make synth BUILD=large`` again and restate the line. The two
        registers of one small-build level differ by at most 810 ps, and that
-       much off the old 1,697 ps of L6 still leaves about 890 ps, so no RTL
-       change is expected.
-     - ``make synth BUILD=large`` (not run in this review)
+       much off the 1,697 ps of L6 in the earlier large-build run still
+       leaves about 890 ps, so no RTL change is expected.
+     - ``make synth BUILD=large``, not yet run on the current sources

@@ -127,9 +127,10 @@ The script first copies ``rtl/``, ``dv/`` and ``include/`` into one snapshot,
 so that edits made during the run do not mix in. It builds and runs each
 unmutated unit test from that snapshot, and a unit whose test fails there is
 reported and fails the target. As soon as a unit's own test has passed, its
-mutants are queued. Each mutant gets its own copy of ``rtl/`` in
-``build/mutants/m<id>/`` and is built with Verilator and run with
-``+SEED=11``, four at a time.
+mutants are queued. Each mutant gets its own ``rtl/`` folder in
+``build/mutants/m<id>/``, holding links to the snapshot and a copy of the one
+file with the fault, and is built with Verilator and run with ``+SEED=11``,
+four at a time.
 
 A mutant build starts from the objects of its unit's unmutated build. Every
 generated C++ file that comes out of Verilator unchanged gets its old time
@@ -148,7 +149,8 @@ equivalent     Survived, and the row's eqy check proves it equivalent
 waived         Survived, and the waiver gives another reason
 not built      Verilator or the C++ compiler rejected the copy, which is no kill
 line gone      The old text can no longer be placed
-timed out      No verdict within five times the unmutated run time plus 60 s
+timed out      No verdict within five times the unmutated run time plus 60 s,
+               and at least 120 s
 no verdict     The test stopped without a final line
 not run        The unit test fails without the mutant
 =============  ===============================================================
@@ -176,9 +178,8 @@ Results
 The table holds 30 rows, numbered from 3 to 46. Sixteen rows have moved to
 ``dropped.csv``, fifteen because their line is gone and row 6 because it no
 longer builds (it indexes the generate block of level 16, which does not
-exist). Rows 31 to 46
-were drawn by ``draw --fill`` in their place, and the table was committed
-before they were run.
+exist). Rows 31 to 46 were drawn by ``draw --fill`` in their place, and the
+table was committed before they were run.
 
 ``make mutants`` ran all 30 rows, after every unmutated unit test had passed,
 and ran the eqy check of row 5 again because the row survived. Of the 30 rows,
@@ -230,22 +231,22 @@ about 30 s. The same check fails on a fault that does change the clamp
 
 Row 17 resets ``req_way_q`` to 1. Outside a request it is read only in
 ``H_LOOK``, which follows a request, and every request loads it. This is an
-argument, not a proof. eqy cannot compare
-two different reset values, because it cuts both designs at matched flops and
-leaves the rest free, so the row carries one of the two plain waivers.
+argument, not a proof. eqy cannot compare two different reset values, because
+it cuts both designs at matched flops and leaves the rest free, so the row
+carries one of the two plain waivers.
 
 Row 23 raises ``walk_start`` in every idle clock. Its only reader in
 ``brl_lpm_plan`` clears ``last_any_q`` and ``keep_any_q``, which no walk report
-sets while the engine is idle and which the plan reads only after the next
-walk, whose start clears them anyway. It carries the other plain waiver.
+sets while the engine is idle and which ``brl_lpm_plan`` reads only after the
+next walk, whose start clears them anyway. It carries the other plain waiver.
 
 Row 33 resets ``probe_valid_s2`` to 1. In the first clock after reset, stage 2
 compares the bank words it still holds against its own key, which is not
 reset, and a lookup that was in flight when reset came can give a hit with no
-lookup behind it. The probe unit test now runs hitting lookups into its
-mid-stream reset with their key held on the intake, and it kills the row.
+lookup behind it. The probe unit test runs hitting lookups into its
+mid-stream reset with their key held on the intake, which kills the row.
 
-This run took 530 s on the shared 8-core machine, at a load average of 10 to
+The run took 530 s on the shared 8-core machine, at a load average of 10 to
 20 with other builds and layouts beside it. The unit tests have no length
 option, so every mutant runs its test in full.
 
@@ -312,8 +313,9 @@ Planted bugs
 
 Each bug below was run against the unit test of its engine and the top-level
 tests ``hazard_*``, ``race_*``, ``route_random`` and ``acl_fill`` on the small
-build at seed 11. The unmodified design passes all of them. A bug is killed by a test that prints ``TEST FAILED`` or fires an assertion.
-Lines are those of the product files when the copies were made.
+build at seed 11. The unmodified design passes all of them. A bug is killed by
+a test that prints ``TEST FAILED`` or fires an assertion. Lines are those of
+the RTL files when the copies were made.
 
 ====  ======================  ==================================  ======================  ===============================
 Bug   File and line           Edit                                Access in between       Caught by
@@ -356,10 +358,10 @@ returns. We ran L1 and L6 again on copies whose RAM model keeps its read data
 across a write (``rdata`` loaded only when ``we`` is low), and
 ``hazard_route_copy`` failed there with the same 30 mismatches and the same
 next hops. The unmodified design passes ``hazard_route_copy`` and
-``unit_lpm_upd`` on that model. We did not trace the failing copies. A likely path
-is ``brl_ram_lanes``, which enables only the written lanes on a write, so the
-other lanes go on showing the last word read there, often a lookup's, in both
-models. The unit test is stronger here, because its bench drives noise on every
+``unit_lpm_upd`` on that model. We did not trace the failing copies. A likely
+path is ``brl_ram_lanes``, which enables only the written lanes on a write,
+so the other lanes go on showing the last word read there, often a lookup's,
+in both models. The unit test is stronger here, because its bench drives noise on every
 bank output in a clock that follows no read, so any capture outside the clock
 after a read fails it on any RAM model.
 

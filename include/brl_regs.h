@@ -40,9 +40,9 @@
 #define BRL_REG_CPL(status)   (BRL_REG_CPL_OK + 4u * (uint32_t)(status))
 
 #define BRL_ID_VALUE          0x42524C4Du
-#define BRL_VERSION_VALUE     0x00010000u
 
 /* VERSION, release 1.0 */
+#define BRL_VERSION_VALUE        0x00010000u
 #define BRL_VERSION_MAJOR_SHIFT  16
 #define BRL_VERSION_MAJOR_MASK   0xFFFF0000u
 #define BRL_VERSION_MINOR_SHIFT  0

@@ -1,5 +1,4 @@
-# OpenROAD flow setup on ASAP7. BUILD=small or BUILD=large picks the file list, and UNIT
-# picks the top module (brl_top, or one unit alone).
+# Barite-LPM flow setup on ASAP7
 BUILD ?= small
 UNIT ?= brl_top
 BRL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
@@ -15,9 +14,10 @@ export SDC_FILE = $(BRL_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-# Units kept as separate modules, so that cells can be counted per unit. The
-# slang front end names each module after its instance path. brl_slot_arb
-# (valids and grants only) flattens into the top and counts with the glue.
+
+# Units kept for per-unit cell counts
+# The slang front end names each module after its instance path. brl_slot_arb
+# is left out and counts with the top-level glue.
 BRL_UNITS = cmd key lpm_pipe acl_probe lpm_upd alloc acl_upd
 ifeq ($(UNIT),brl_top)
 export SYNTH_KEEP_MODULES = $(foreach unit,$(BRL_UNITS),brl_$(unit)$$brl_top.u_$(unit))
@@ -39,28 +39,27 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE :=
 
-# Hold repair aims 20 ps past zero, because the routed fast corner came out a
-# fraction of a picosecond short of what the repair after clock-tree synthesis saw
+# Hold repair aims 20 ps past zero, because the routed fast corner can end a
+# fraction of a picosecond below what the repair after clock-tree synthesis sees
 export HOLD_SLACK_MARGIN = 20
 
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
-# Macros keep 12 um apart, so that 8 um of rows run between every two of them.
-# With a halo of 2 um they touched, and the long-wire buffers that repair put
-# over brl_lpm_pipe's macros had no legal site within the 27 um reach of
-# detailed placement.
+# A 6 um halo leaves 8 um of rows between neighbouring macros. Repair buffers
+# that land over brl_lpm_pipe's macros need a row within the 27 um reach of
+# detailed placement, which a 2 um halo did not give them.
 export MACRO_PLACE_HALO = 6 6
 
 # Pin ring
-# brl_slot_arb and the ACL units have 30K to 35K ports, which do not fit on the
-# edge of a core sized by its cells. Every run gets an empty ring of 80 um
-# around the core and puts pins on every track of two layer pairs.
+# brl_slot_arb and the ACL units have 30K to 35K ports, more than the edge of a
+# core sized by its cells can take, so every run gets an empty 80 um ring and
+# pins on every track of two layer pairs.
 export CORE_MARGIN = 80
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
-# The flow's metric reports after each stage are skipped. On the ACL units, with
-# 30,000 ports, each took about 45 minutes, and the sign-off figures come from
-# syn/timing.tcl and the router's DRC report instead.
+# Skip the flow's metric reports, which take about 45 minutes per stage on the
+# ACL units. The sign-off figures come from syn/timing.tcl and the router's DRC
+# report instead.
 export SKIP_REPORT_METRICS = 1

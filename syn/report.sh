@@ -1,6 +1,5 @@
 #!/usr/bin/env bash
-# Prints cells per unit and the worst setup paths from one flow report folder, and
-# after synthesis the figures of the buffered netlist
+# Cell and timing summary of one flow report folder
 set -euo pipefail
 
 dir=${1:?usage: syn/report.sh REPORT_FOLDER [synth]}
@@ -18,8 +17,9 @@ for file in "${files[@]}"; do
   fi
 done
 
-# Cells, macros and area per module. The slang front end appends the
-# instance path to each module name after a dollar sign.
+# Cells, macros and area per module
+# The slang front end appends the instance path to each module name after a
+# dollar sign.
 awk '
   /^=== design hierarchy ===/ { module = ""; total = 1; next }
   /^=== / { module = $2; sub(/\$.*/, "", module); order[++count] = module; next }
@@ -55,8 +55,8 @@ awk '/^Startpoint/ { show = 1 } show && /^(Startpoint|Endpoint|Path Group)/ { pr
 
 [ "$stage" = synth ] || exit 0
 
-# Buffered figures and the banks of more than 32 macros. Every figure must be
-# there, so a short report fails the step.
+# Buffered figures and large banks
+# A missing figure or an unparsed line fails the step.
 echo
 awk '
   NR == 1 { print; next }

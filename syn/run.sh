@@ -1,6 +1,5 @@
 #!/usr/bin/env bash
-# Runs the OpenROAD flow on one build: syn/run.sh synth|pnr, with BUILD=small|large and
-# UNIT=brl_top or one unit's module
+# OpenROAD flow for one build or unit (syn/run.sh synth|pnr)
 set -euo pipefail
 
 step=${1:-synth}
@@ -20,7 +19,7 @@ fi
 export TMPDIR=/tmp
 export TERM=${TERM:-dumb}
 
-# make pnr runs two units at once on a shared machine
+# Two units run at once in make pnr
 export NUM_CORES=${NUM_CORES:-4}
 
 mkdir -p "$work"

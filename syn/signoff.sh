@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Sign-off table of the laid-out units: syn/signoff.sh UNIT..., with BUILD=small|large
+# Sign-off table of the laid-out units
 set -uo pipefail
 
 build=${BUILD:-small}

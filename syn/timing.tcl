@@ -1,12 +1,12 @@
-# Worst setup paths of one flow stage, the buffered figures after synthesis and the
-# sign-off figures after layout
+# Timing figures of one flow stage
 source $::env(SCRIPTS_DIR)/load.tcl
 
 set stage [expr {[info exists ::env(BRL_STAGE)] ? $::env(BRL_STAGE) : "1_synth"}]
 load_design $stage.odb $stage.sdc
 
-# After layout the figures come from the extracted wires. Without them the
-# timer sees pin loads only, which read 13 ps short on brl_key's hold.
+# Extracted wires after layout
+# Without them the timer sees pin loads only, which read 13 ps short on
+# brl_key's hold.
 if { $stage == "6_final" } {
   set spef $::env(RESULTS_DIR)/6_final.spef
   if { ![file exists $spef] } {
@@ -16,10 +16,10 @@ if { $stage == "6_final" } {
 }
 
 # Buffering before placement
-# Synthesis leaves each net on its one driver, so the reset and the address of a
-# large bank hang thousands of pins on one gate. We buffer to the Liberty's slew
-# and capacitance limits as layout would. Plain repair_design only resizes an
-# unplaced netlist, so it runs in its pre-placement mode, which buffers without wires.
+# The reset and the address of a large bank hang thousands of pins on one gate
+# after synthesis, so we buffer to the Liberty's slew and capacitance limits as
+# layout would. Plain repair_design only resizes an unplaced netlist, hence
+# -pre_placement, which buffers without wires.
 if { $stage == "1_synth" } {
   set_dont_use $::env(DONT_USE_CELLS)
   set cells_before [sta::network_leaf_instance_count]
@@ -72,8 +72,8 @@ if { $stage == "1_synth" } {
   report_checks -path_delay min -to $reset_pins -fields {fanout} >> $report
 
   # Banks of more than 32 macros
-  # A bank this size spans about a millimetre once placed, so its paths keep
-  # 500 ps for the wires that this report cannot see.
+  # Such a bank spans about a millimetre once placed, so its paths keep 500 ps
+  # for the wires that this report cannot see.
   foreach macro $macros {
     regsub {[./]g_macros[./].*$} [get_full_name $macro] {} bank
     lappend bank_macros($bank) $macro

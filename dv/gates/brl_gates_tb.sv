@@ -1,7 +1,4 @@
-// Gate-level testbench of the synthesized brl_top, for Icarus with the platform cell models
-// Flops and SRAM models start unknown. Two checks run: every control output is known from
-// the reset onward, and route adds, ACL adds and a commit give lookup results equal to a
-// brute-force model kept here.
+// Gate-level testbench of the synthesized brl_top (Icarus)
 
 `timescale 1ns / 1ps
 
@@ -168,7 +165,7 @@ module brl_gates_tb;
     end
   endtask
 
-  // Reference tables
+  // Brute-force reference tables
   logic [11:0] route_vrf[MAX_ROUTES];
   logic route_fam[MAX_ROUTES];
   logic [127:0] route_prefix[MAX_ROUTES];

@@ -77,7 +77,7 @@ def sites(code):
         elif tok in (")", "]", "}") and stack:
             closing[stack.pop()] = i
 
-    # Nothing left of a statement's own assignment, so the target stays the same
+    # Sites left of the assignment are skipped, which keeps the target
     target = LHS.match(code)
     first = target.end(1) if target else 0
 

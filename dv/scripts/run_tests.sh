@@ -1,14 +1,13 @@
 #!/usr/bin/env bash
-# Build the unit and top-level testbenches of one build in parallel, run them,
-# and print a summary.
+# Unit and top-level tests of one build
 set -u
 BUILD=${BUILD:-small}
 SEED=${SEED:-11}
 OUT=${OUT_DIR:-build/$BUILD}
 
-# Further seeds run on the same builds. Their logs and coverage data go in
-# logs/seed<n>/ and their results are named <test>@<n>, so make coverage reads
-# the first seed's data only.
+# Further seeds run on the same builds, with their logs and coverage data in
+# logs/seed<n>/ and their results named <test>@<n>. make coverage reads only
+# the first seed's data.
 SEEDS=$SEED
 for extra in ${EXTRA_SEEDS:-}; do
   [[ " $SEEDS " == *" $extra "* ]] || SEEDS="$SEEDS $extra"
@@ -17,8 +16,7 @@ RTL_F=rtl/brl_$BUILD.f
 DEFINES=""
 [ "$BUILD" = large ] && DEFINES="+define+BRL_BUILD_LARGE"
 
-# MACROS=1 builds the top-level testbench on the macro grid of synthesis, with
-# the macro models, and names the run <build>-macros.
+# Top-level testbench on the macro grid with MACROS=1
 RUN=$BUILD
 TB_F=(-f dv/tb/brl_tb.f)
 if [ "${MACROS:-0}" = 1 ]; then
@@ -27,7 +25,7 @@ if [ "${MACROS:-0}" = 1 ]; then
 fi
 
 # A unit test is named after its file list, and its testbench after the folder
-# that holds the list (ram_macros runs tb_ram from dv/unit/ram/ram_macros.f).
+# that holds the list (ram_macros runs tb_ram from dv/unit/ram/ram_macros.f)
 unit_list() {
   local list
   for list in "dv/unit/$1/$1.f" dv/unit/*/"$1.f"; do
@@ -76,9 +74,9 @@ record() {
   fi
 }
 
-# The stamp of a build covers the Verilator command line, the C++ options, the tool versions and
-# the content of every file that Verilator read, as its own input list names them. A changed
-# .f file, source, include, define or flag gives another stamp.
+# Build stamp
+# The stamp covers the Verilator command line, the C++ options, the tool versions and
+# every file that Verilator's own input list names.
 inputs() {
   sed -n 's/^S .*"\([^"]*\)"$/\1/p' "$1/V${2}__verFiles.dat" | sort -u
 }
@@ -95,8 +93,8 @@ stamp() {
   } | sha256sum | cut -d' ' -f1
 }
 
-# A build is kept while its stamp still matches. A source that is written during the Verilator
-# run leaves no stamp, because the binary may hold either version of it.
+# A source written during the Verilator run leaves the build without a stamp,
+# because the binary may hold either version of it.
 written_during_build() {
   local file
   while read -r file; do
@@ -114,8 +112,7 @@ reusable() {
   [ "$current" = "$(cat "$dir.stamp")" ]
 }
 
-# One Verilator build; its status lands in <dir>.ok or <dir>.failed. Every
-# file is compiled with optimization.
+# One Verilator build, marked <dir>.ok or <dir>.failed
 build() {
   local dir=$1 top=$2 jobs=$3
   shift 3
@@ -141,9 +138,9 @@ build() {
   touch "$dir.failed"
 }
 
-# The Verilator runtime objects depend only on the compile flags. They are compiled once
-# per run, and a build copies in each object whose compile command is the same. The copy
-# must be newer than the build's own makefile, or make compiles the object again.
+# Shared Verilator runtime
+# A build copies in each runtime object whose compile command matches its own.
+# The copy must be newer than the build's makefile, or make compiles it again.
 runtime=$OUT/unit/runtime
 
 runtime_commands() {
@@ -163,8 +160,8 @@ share_runtime() {
   return 0
 }
 
-# Builds, all at once. The unit testbenches are small, so each compiles on one job
-# beside the top-level testbench, after the runtime objects.
+# Builds, all at once
+# Each unit testbench compiles on one job beside the top-level testbench.
 rm -rf "$runtime" "$runtime.ok" "$runtime.commands"
 runtime_needed=0
 for unit in ${UNIT_TESTS:-}; do
@@ -196,8 +193,7 @@ wait
 run_one() {
   local bin=$1 log=$2 start=$SECONDS
   shift 2
-  # A build with coverage writes its data next to the log. Old data goes first, so that
-  # make coverage never merges a file from an earlier run.
+  # Old coverage data goes first, so make coverage never merges an earlier run
   rm -f "${log%.log}.dat"
   timeout "${RUN_TIMEOUT:-900}" "$bin" $PLUSARGS "+verilator+coverage+file+${log%.log}.dat" "$@" \
     >"$log" 2>&1

@@ -1,12 +1,13 @@
 # Barite-LPM
 
-Barite-LPM is an SRAM-based route and ACL lookup engine. Every clock it accepts
-one lookup and answers, at a fixed latency of 38 clocks, the VRF-qualified
-IPv4 or IPv6 longest-prefix match and the five-tuple ACL classification of that
-request. Routes live in a tree-bitmap trie of stride 4 (16 levels, one SRAM bank
-per level) with IPv6 /128 host routes in a two-way hash, and ACL rules in up to
-16 tuples of two-way cuckoo tables. Hardware update engines change both tables
-through the lookups' idle bank slots without stalling or corrupting a lookup.
+Barite-LPM 1.0 is an SRAM-based route and ACL lookup engine. Every clock it
+accepts one lookup and answers, at a fixed latency of 38 clocks, the
+VRF-qualified IPv4 or IPv6 longest-prefix match and the five-tuple ACL
+classification of that request. Routes live in a tree-bitmap trie of stride 4
+(16 levels, one SRAM bank per level) with IPv6 /128 host routes in a two-way
+hash, and ACL rules in up to 16 tuples of two-way cuckoo tables. Hardware
+update engines change both tables through the lookups' idle bank slots without
+stalling or corrupting a lookup.
 
 ```
  cmd AXIS 128b ──► brl_cmd ──► route cmds ──► brl_lpm_upd ◄──► brl_alloc (own RAM: page maps, lists)
@@ -24,9 +25,11 @@ through the lookups' idle bank slots without stalling or corrupting a lookup.
 
 - One lookup per clock, 38 clocks of latency for every lookup, and results in
   order with credit-based backpressure.
-- 4,096 VRFs, IPv4 /0 to /32, IPv6 /0 to /64 and /128 host routes (large build).
-- ACL of up to 16 tuples, each a two-way cuckoo table with a four-entry stash,
-  with priority resolution across tuples and two versions with an atomic commit.
+- 256K IPv4 and 64K IPv6 prefixes in 4,096 VRFs, with IPv4 /0 to /32, IPv6 /0
+  to /64 and 64K IPv6 /128 host routes (large build).
+- ACL of 16K rules in 16 tuples (large build), each tuple a two-way cuckoo
+  table with a four-entry stash, with priority resolution across tuples and two
+  versions with an atomic commit.
 - Hardware route add and delete with copy-on-write arrays, one-word commits,
   node collapse, a quarantine for freed arrays and a delete reserve. The
   allocator keeps every bank in pages of 32 granules with a free map each, so
@@ -36,11 +39,14 @@ through the lookups' idle bank slots without stalling or corrupting a lookup.
 - Two builds from one source, `small` (256 VRFs, 8 tuples) and `large`
   (4,096 VRFs, 16 tuples).
 
-The documents are in `doc/`. The interface specification (`interface.rst`)
-gives the ports, commands, results, registers and ordering rules, the
-microarchitecture notes (`design.rst`) describe the units, and the design
-review (`design_review.rst`) and the mutant notes (`mutants.rst`) record the
-faults found and how the tests catch them.
+This is release 1.0. The `VERSION` register at 0x004 reads 0x00010000, with
+the major number (1) in bits [31:16] and the minor number (0) in bits [15:0].
+
+The documents are in `doc/`. The interface specification gives the ports,
+commands, results, registers and ordering rules, and the microarchitecture
+notes describe the units. The design review lists the faults found in the
+architecture with the test that covers each, and the mutant notes describe the
+deliberate test bugs that check the unit tests.
 
 ## Building and testing
 
@@ -200,95 +206,115 @@ match the model. It took 15 minutes.
 
 ## Known issues
 
+None of the issues below is a missing feature, a corrupted result or a hang,
+and each entry gives the reason.
+
 - brl_acl_upd (52,750 cells against 40K) and brl_acl_probe (52,929 against
-  50K) miss their cell budgets in `make synth BUILD=small`. These are budget
-  figures that no function or timing depends on, and the microarchitecture
-  notes break them down under "ACL engine and probe". brl_acl_upd came out
-  1,550 cells larger than in the run before, after renames proven equivalent
-  and a change to when one counter loads, and the cause is not known.
+  50K) are over their cell budgets in `make synth BUILD=small`, and we do not
+  know why brl_acl_upd grew by 1,550 cells after renames proven equivalent and
+  a change to when one counter loads. The budgets are area figures that no
+  function or timing depends on, and the microarchitecture notes break them
+  down under "ACL engine and probe".
 - The whole small build is not placed and routed, because it would need about
-  53 GB where the machine has 23 GB. It is a layout that cannot run on this
-  machine, so `make pnr BUILD=small` lays out each unit alone, which is allowed
-  for a design past 40,000 cells.
-- brl_acl_upd and brl_acl_probe miss their layouts after two runs each,
-  because a run takes longer than the machine could give it beside the other
-  work. These are layouts not run to the end, not timing or function
-  failures, and brl_acl_upd had no negative slack after clock-tree synthesis.
-- brl_lpm_pipe misses setup in its layout after two runs (table above). It is
-  a timing miss of the unit's old layout and not of its function. The RTL now
-  starts every bank address and read data output at a flop and the floorplan
-  leaves rows between macros, but that design has not been laid out.
-- The layouts of the other units predate the current sources (see under the
-  layout table). They are figures of older logic, and the changed units pass
-  every test and synthesis at 400 MHz.
+  53 GB where the machine that runs the flow has 23 GB. A design past 40,000
+  cells may be laid out unit by unit, which is what `make pnr BUILD=small`
+  does, and the whole build is still synthesized, timed and run at gate level.
+- The layouts of brl_acl_upd and brl_acl_probe did not finish in two runs
+  each, because a run took longer than the machine could give it beside the
+  other work. These are layouts not run to the end rather than timing or
+  function failures, and brl_acl_upd had no negative slack after clock-tree
+  synthesis.
+- brl_lpm_pipe misses setup in its layout after two runs (table above). The
+  miss belongs to the unit's old layout and not to its function, and the
+  current RTL starts every bank address and read data output at a flop and the
+  floorplan leaves rows between macros, but that design has not been laid out.
+- The layouts of the other five units predate the current sources (see under
+  the layout table). They are figures of older logic, and the changed units
+  pass every test and synthesis at 400 MHz.
 - The port delays of a unit's layout are referenced to the clock pin of its
   first flop by name, and in brl_key the flop clocks differ by up to about
-  100 ps. A port budget can be off by that much, which is a constraint error
-  at the unit's ports that no function depends on.
+  100 ps, so a port budget can be off by that much. It is a constraint error
+  at the ports of a unit laid out alone, and no function depends on it.
 - The timing of the whole builds comes from `make synth`, with no wires and an
   ideal clock, so the 500 ps kept at banks of more than 32 macros stands in
   for the wires and the reset removal slack above will change with a real
-  clock tree. It is an estimate short of layout, and only the units laid out
-  alone have been checked with a clock tree.
+  clock tree. It is an estimate short of layout rather than a failing path, and
+  only the units laid out alone have been checked with a clock tree.
 - The large build's level profile gives each busy level about twice the
-  largest need of the full-size test tables at seed 11, which is a judgement.
-  It is a capacity margin, not a fault, and other tables or seeds have not
-  been run at full size.
+  largest need of the full-size test tables at seed 11, which is a judgement,
+  and other tables or seeds have not been run at full size. It is a capacity
+  margin, and a level that runs out answers table full and leaves the table
+  unchanged.
+- The small build answers table full from about 3,450 routes of
+  `route_random`'s mix, in node banks 9 and 10. The small build has no rated
+  route count, every lookup matched the model, and CI's 2,000 commands stay
+  below the limit (details under "Level profile" in the microarchitecture
+  notes).
 - `route_churn` never holds the table near 90% of the result bank, because
-  its /21 to /24 mix fills node bank L5 first. It is a test limit, no leak was
-  found, and the microarchitecture notes give its figures under "Level
-  profile".
-- The reference model accepts a table full while a bank's free words could all lie in
-  runs shorter than the array, which is a weak bound for arrays of two or more
-  granules, and it checks only the first 200 such answers. It is a limit of
-  the check, and a table full leaves the table unchanged.
+  its /21 to /24 mix fills node bank L5 first. It is a limit of the test, no
+  leak was found, and the microarchitecture notes give its figures under
+  "Level profile".
 - Both cuckoo searches (host routes and ACL) follow one random path without
   backtracking, so table full can come while another path exists. It is a
   capacity loss that `acl_fill` sees only above the rated 50% load, and a
   refused add leaves the table unchanged (figures, and the redraw it forced in
   `unit_lpm_upd`, under "ACL engine and probe" and "Test plan" in the
   microarchitecture notes).
+- An IPv6 /128 walk reads both host ways, although its report carries only
+  the bucket addresses. It costs power in a slot that no lookup or update
+  wanted, and no result depends on it.
+- A counter clear drops a lookup accepted in its own clock but counts a
+  malformed packet whose last beat falls in that clock. The interface
+  specification states both edges, and software sees a defined count either
+  way.
+- The reference model accepts a table full while a bank's free words could all
+  lie in runs shorter than the array, which is a weak bound for arrays of two
+  or more granules, and it checks only the first 200 such answers. It is a
+  limit of the check, and a table full leaves the table unchanged.
 - In the formal build, way 1 of the one-bit ACL hash sees 11 of the 315 key
   bits and the two host ways hash alike, which `hash_columns` allows there
-  only. It holds only in the formal build, and the shipped builds pass the
-  full check.
+  only. It holds only in the formal build, which the proofs use and which is
+  never shipped, and the shipped builds pass the full check.
 - The race tests cut a route add by reset at 50, 70 and 90% of its measured
   262 clocks, and the ports do not show whether a cut fell in the walk or in
   the writes. It is a limit of what the test can observe, and the table is
   built again and checked after every reset.
 - `race_default_action` does not fail a result that shows an older default
-  action after a newer one. The specification allows either value to every
-  lookup in flight across the write, and no run has shown one.
-- The `hazard_*` tests give the update engines runs of free slots to read and
-  then write one bank in consecutive clocks, but the ports do not show whether
-  they did. It is a limit of what the tests can observe, and each test prints
-  the clocks that gave the engines the chance.
+  action after a newer one. The interface specification allows either value
+  for every lookup in flight across the write, and no run has shown one.
+- The `hazard_*` tests give the update engines runs of free slots in which to
+  read and then write one bank in consecutive clocks, but the ports do not
+  show whether the engines did. It is a limit of what the tests can observe,
+  and each test prints the clocks that gave the engines the chance.
 - No test is yet shown to depend on the word that a write returns, because
   `hazard_route_copy` also catches its two planted late reads on a RAM model
   that holds read data across writes. It is a weakness of the tests, and the
-  design passes on the wrapper that returns the old word and on the macro grid.
+  design passes on the wrapper that returns the old word and on the macro
+  grid.
 - Of the five planted late reads that were caught, the race tests and
   `route_random` miss two, and the sixth (in the ACL bank port) is argued
-  invisible, not proved. These are bugs planted on copies for the probe, not
-  faults of the design.
-- `hazard_host_moves` and `race_host_moves` spun in a zero-time draw on the
-  planted host-engine late read, and a test now ends with a failure after a
-  million draws in one time step. The probe ran before that guard, and
-  `unit_lpm_upd` catches the planted read.
+  invisible, not proved. These are bugs planted on copies, not faults of the
+  design (see "Late read data probe" in the mutant notes).
+- The top-level tests are not shown to catch the planted late read of the
+  host engine (L5), because `hazard_host_moves` and `race_host_moves` spun in
+  a zero-time draw on it before a test ended with a failure after a million
+  draws in one time step, and the probe has not been run since. It is a bug
+  planted on a copy and not in the design, and `unit_lpm_upd` catches it.
 - The long tests of `make perf` compare one result in 64 with the model while
-  updates stream, and every result in their probe passes. It is a sampling
+  updates stream, and every compared result matches. It is a sampling
   limit of the long runs, because tag, order and latency are checked for every
   result and `make test` compares every result.
 - The free-list and ACL move proofs of `make formal` are bounded, and the
-  route engine's half of the free-list argument (frees only after the commit is
-  performed) is checked in simulation, not proved. These are proof limits, and
-  the same properties run as concurrent SVA in every simulation.
+  route engine's half of the free-list argument (frees only after the commit
+  is performed) is checked in simulation, not proved. These are proof limits,
+  and the same properties run as concurrent SVA in every simulation.
+- The checkers' ownership and bank-copy properties use associative arrays and
+  run in simulation only. It is a limit of `make formal`, and every simulation
+  runs them.
 - Mutant rows 17 (a reset value read only after it is loaded) and 23 (a start
   strobe whose only reader is idle) survive. They are the two plain waivers
-  allowed, each argued in `dv/mutants/table.csv`.
-- The checkers' ownership and bank-copy properties use associative arrays and
-  run in simulation only. They are not part of `make formal`, and every
-  simulation runs them.
+  allowed, and `dv/mutants/table.csv` argues for each that the fault changes
+  nothing the block does, which is an argument and not a proof.
 - The reset checks of the checkers and of the testbench start at the second
   rising edge of a reset, because in simulation a reset that is already low at
   time 0 reaches the flops behind the reset synchronizer only at the first
@@ -297,14 +323,3 @@ match the model. It took 15 minutes.
 - CI runs the large build's tests at seed 11 only, and the full-size route
   runs of `make perf` come from seed 11 alone. It is a limit of seed coverage,
   and every other seed run so far passes (results above).
-- The small build answers table full from about 3,450 routes of
-  `route_random`'s mix, in node banks 9 and 10. It has no rated route count,
-  every lookup matched the model, and CI's 2,000 commands stay below the limit
-  (details under "Level profile" in the microarchitecture notes).
-- An IPv6 /128 walk still reads both host ways, although its report now
-  carries only the bucket addresses. It costs power in a slot that no lookup
-  or update wanted, and no result depends on it.
-- A counter clear drops a lookup accepted in its own clock but counts a
-  malformed packet whose last beat falls in that clock. The interface
-  specification states both edges, so software sees a defined count either
-  way.
