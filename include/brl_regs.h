@@ -36,7 +36,7 @@
 #define BRL_NODE_RESERVE_WORDS    120u
 #define BRL_RESULT_RESERVE_SLOTS  435u
 
-/* Completion counter of a status, e.g. BRL_REG_CPL(BRL_STATUS_DUPLICATE) */
+/* Completion counter of a status, e.g. BRL_REG_CPL(BRL_CPL_DUPLICATE) */
 #define BRL_REG_CPL(status)   (BRL_REG_CPL_OK + 4u * (uint32_t)(status))
 
 #define BRL_ID_VALUE          0x42524C4Du
@@ -99,11 +99,11 @@
 #define BRL_BEATS_ACL_COMMIT  1u
 
 /* Completion status */
-#define BRL_STATUS_OK          0u
-#define BRL_STATUS_TABLE_FULL  1u
-#define BRL_STATUS_NOT_FOUND   2u
-#define BRL_STATUS_DUPLICATE   3u
-#define BRL_STATUS_INVALID     4u
+#define BRL_CPL_OK             0u
+#define BRL_CPL_TABLE_FULL     1u
+#define BRL_CPL_NOT_FOUND      2u
+#define BRL_CPL_DUPLICATE      3u
+#define BRL_CPL_INVALID        4u
 
 /* Completion beat (64 bits) */
 #define BRL_CPL_TAG_SHIFT     0
