@@ -1,20 +1,25 @@
 Barite-LPM microarchitecture
 ============================
 
-A lookup enters ``brl_key``, runs down the route path of ``brl_lpm_pipe`` and
-the ACL path of ``brl_acl_probe`` side by side, and returns through the result
-FIFO of ``brl_key``. The update engines ``brl_lpm_upd`` and ``brl_acl_upd`` work
-on the same one-port banks in the slots that lookups leave idle, and
-``brl_slot_arb`` hands those slots out. What the ports show is specified in the
-Barite-LPM interface specification, and types and widths are in ``brl_pkg``.
+A lookup enters ``brl_key``, which moves IPv4 addresses to the top bits,
+checks the VRF and samples the active ACL version. It then runs down the route
+path of ``brl_lpm_pipe`` and the ACL path of ``brl_acl_probe`` side by side,
+the two answers are merged at the end of the pipe, and the result returns in
+order through the result FIFO of ``brl_key``. The update engines
+``brl_lpm_upd`` and ``brl_acl_upd`` change the tables in the same one-port
+banks, in the slots that lookups leave idle, and ``brl_slot_arb`` hands those
+slots out.
+
+What the ports and registers show is specified in the Barite-LPM interface
+specification. Types, widths and the stage plan are in ``brl_pkg``.
 
 Lookup pipeline
 ---------------
 
-A lookup or a walk enters the intake register of ``brl_key`` in cycle 0. Every
-later cycle number below counts from there. A bank access "in cycle n" means
-that the address and write enable are presented to the RAM during cycle n, the
-RAM samples them at the end of cycle n, and read data is on the RAM output
+A lookup or a walk enters the intake register of ``brl_key`` in cycle 0, and
+the cycle numbers below count from there. A bank access in cycle n means that
+the address and write enable are presented to the RAM during cycle n, the RAM
+samples them at the end of cycle n, and the read data is on the RAM output
 during cycle n+1.
 
 ========================  =======================================================
@@ -29,9 +34,9 @@ Cycle                     Route path
                           accessed with the root's node pointer
 3 + 2L                    level L word registered (L = 0..15), child address
                           counted on the bank output and registered
-4 + 2L                    level L search: longest of the four candidate lengths
-                          and result slot, level L+1 accessed with the
-                          registered child address
+4 + 2L                    level L search for the longest of the four candidate
+                          lengths and its result slot, level L+1 accessed
+                          with the registered child address
 34                        best match of level 15 registered
 35                        result bank accessed with the best slot, ACL result
                           registered on arrival
@@ -41,24 +46,29 @@ Cycle                     Route path
 ========================  =======================================================
 
 ``brl_pkg`` names these cycles (``STG_ROOT_ACC``, ``stg_level_acc(L)``,
-``STG_RES_ACC``, ``STG_ACL_OUT``, ``STG_MERGE``, ``PIPE_DEPTH``). A level that a
-lookup does not need (no valid node on its path at that level) leaves its bank
-idle in that cycle. The lookup latency seen at the ports is ``LOOKUP_LATENCY``
-(38) clocks: a request accepted in the clock before cycle 0 has its result
-valid in cycle 37, when the result FIFO is empty and the result port is ready.
+``STG_RES_ACC``, ``STG_ACL_OUT``, ``STG_MERGE``, ``PIPE_DEPTH``). A level that
+a lookup does not need (no valid node on its path at that level) leaves its
+bank idle in that cycle. An IPv4 lookup, for example, never needs levels 8 to
+15, and an update can use those banks in its slots. A request accepted in the
+clock before cycle 0 has its result valid in cycle 37 when the result FIFO is
+empty and the result port is ready. This gives ``LOOKUP_LATENCY``, the lookup
+latency of the interface specification ("Build parameters").
+
+Each lookup holds a credit in ``brl_key`` from acceptance until its result
+leaves, and request ready drops while every entry of the result FIFO
+(``RESULT_FIFO_DEPTH``, four more than ``PIPE_DEPTH``) is spoken for. The pipe
+therefore never stalls. An empty FIFO is bypassed, which keeps the latency
+exact.
 
 Every bank address leaves a flop. The banks of ``brl_lpm_pipe`` spread over a
-die about 1 mm across, so a wire from one level's logic to the next level's
-macros can take a nanosecond. The layout of ``brl_lpm_pipe`` alone, with the
-search driving the next address in the same cycle, missed setup by 502 ps from
-level 15 into the result lanes, 403 ps from level 5 into level 6 and 238 ps
-from level 10 into level 11 (after placement, with estimated wires). So the
-child address (a popcount of the external bits below the nibble and one add)
-is counted in the read cycle on the bank output and registered, and the best
-match of level 15 is registered for one clock in cycle 34 before it addresses
-the result bank. The prefix search stays on the registered word, because it
-feeds only the next level's registers. ``pipe_arb_node_use`` and
-``pipe_arb_res_use`` then come from flops through a few gates.
+die about 1 mm across, and a wire from one level's logic to the next level's
+macros can take a nanosecond. We therefore count the child address (a
+popcount of the external bits below the nibble and one add) in the read cycle
+on the bank output and register it, and we register the best match of level
+15 for one clock in cycle 34 before it addresses the result bank. The prefix
+search stays on the registered word, because it feeds only the next level's
+registers. The layouts that missed setup without these registers are
+described under "Physical design".
 
 The ACL path runs beside the route path in ``brl_acl_probe``:
 
@@ -79,47 +89,57 @@ Cycle  ACL path
 =====  ==========================================================================
 
 Note that the stash is sampled one clock after the banks. A lookup that
-accesses the banks in cycle t sees every bank write performed before cycle t
-and the stash as it stands in cycle t+1, which holds every stash write enabled
-in cycle t or earlier. The clearing rule under "ACL engine and probe" keeps a
-moved rule visible across this offset. Every lookup is past the compare by
-cycle ``STG_ACL_ACC + ACL_DRAIN_CLOCKS``. An ACL miss carries the default
-action from the control register.
+accesses the banks in cycle t sees the bank writes performed before cycle t,
+and the stash as it stands in cycle t+1, which holds the stash writes enabled
+in cycle t or earlier. The engine keeps a moved rule visible across this
+offset by the rule given under "Moves and the clearing rule". A lookup is past
+the compare by cycle ``STG_ACL_ACC + ACL_DRAIN_CLOCKS``.
 
 ``brl_key`` samples the active ACL version when it accepts a lookup and checks
-the VRF range there. An out-of-range VRF gives a route miss, an ACL miss with
-the default action, and the error flag; such a lookup uses no bank.
+the VRF range there. A lookup with an out-of-range VRF uses no bank, and its
+result is the one given under "VRF range" in the interface specification.
 
 Bank sharing
 ------------
 
-Every bank is a one-port RAM behind ``brl_ram_1rw``. The RAMs live in the unit
-that reads them for lookups: the root table, the node banks, the result bank
-and the host ways in ``brl_lpm_pipe``, and the ACL banks in ``brl_acl_probe``.
+Every bank is a one-port RAM behind ``brl_ram_1rw``, placed in the unit that
+reads it for lookups. The root table, the node banks, the result bank and the
+host ways are in ``brl_lpm_pipe``, and the ACL banks are in ``brl_acl_probe``.
+The route banks have one update client, ``brl_lpm_upd``, and the ACL banks
+have one, ``brl_acl_upd``. The allocator keeps its bookkeeping in its own RAMs
+and takes no bank slot.
 
-In every cycle the pipe reports which banks a lookup or a walk uses in that
-same cycle (``pipe_arb_*_use``, ``probe_arb_acl_use``). These signals come from
-registers through a few gates. ``brl_slot_arb`` grants at most one update-side
-request per bank, only in a cycle the bank is not used by the pipeline, and
-raises the bank's update valid (``arb_pipe_*_valid``, ``arb_probe_acl_valid``).
-The access struct itself is wired from the client straight to the bank, so the
-bank takes it whenever that valid is high.
+In each cycle the pipe reports which banks a lookup or a walk uses in that
+same cycle (``pipe_arb_*_use``, ``probe_arb_acl_use``). These signals come
+from registers through a few gates. ``brl_slot_arb`` grants at most one update
+request per bank, only in a cycle in which the pipeline does not use the bank,
+and raises the bank's update valid (``arb_pipe_*_valid``,
+``arb_probe_acl_valid``). The access struct is wired from the client straight
+to the bank, which takes it whenever that valid is high. A client can hold
+requests to several banks at once. They are granted independently, so
+different banks proceed in parallel.
 
-An update client holds a request (``*_valid`` and the access struct) stable
-until the cycle it is granted. The grant is combinational and takes effect in
-that same cycle, so a granted write is performed in the cycle of its grant, and
-the grant is the performed strobe. The client must not make ``valid`` depend on
-the grant. A granted read of an ACL bank returns its data on
-``probe_aclupd_rdata`` in the next cycle only. A granted read of a route bank
-returns its data on ``pipe_upd_*_rdata`` two cycles after the grant
-(``UPD_READ_CLOCKS``), and only in that cycle. The client registers the data
-in that cycle. The read data outputs are shared by the clients of a bank, which
-know by timing which cycle is theirs.
+An update client holds its request (``*_valid`` and the access struct) stable
+until the cycle in which it is granted. The grant is combinational and takes
+effect in that same cycle. A granted write is therefore performed in the cycle
+of its grant, and the grant serves as the performed strobe. The client must not
+make ``valid`` depend on the grant.
 
-The route banks return update reads from registers in ``brl_lpm_pipe``,
-because a macro output that runs straight to ``brl_lpm_upd`` crosses the die
-(the layout of ``brl_lpm_pipe`` alone had 1.2 ns of wire from a host way to
-its read data port):
+A granted read returns its data in one cycle only, and the client registers
+it in that cycle. The read data outputs are shared by everything that reads a
+bank, and each reader knows by timing which cycle is its own.
+
+==================================  ==========================  ==================
+Banks                               Read data                   Cycle after grant
+==================================  ==========================  ==================
+ACL banks                           ``probe_aclupd_rdata``      1
+Root, node, result and host banks   ``pipe_upd_*_rdata``        2 (``UPD_READ_CLOCKS``)
+==================================  ==========================  ==================
+
+The route banks return update reads from registers in ``brl_lpm_pipe``, because
+a macro output that runs straight to ``brl_lpm_upd`` crosses the die. One
+layout of ``brl_lpm_pipe`` alone had 1.2 ns of wire from a host way to its read
+data port (see "Layout misses of the route pipe").
 
 ==========  ================================================================
 Bank        Read data register
@@ -131,29 +151,41 @@ Host ways   one bucket, from the way that was read, loaded in every clock
 Root table  none, because ``brl_lpm_upd`` takes the root entry from the walk
 ==========  ================================================================
 
-No search reads a level's word register in the cycle it holds update data,
-because the update was granted in a cycle in which no lookup or walk accessed
-that bank. ``brl_lpm_upd`` reads at most one host way per cycle. The checker of
-``brl_lpm_pipe`` asserts both.
+No search reads a level's word register in a cycle in which it holds update
+data, because the update was granted in a cycle in which no lookup or walk
+accessed that bank. ``brl_lpm_upd`` reads at most one host way per cycle. The
+checker of ``brl_lpm_pipe`` asserts both.
 
-The root table, the node banks, the result bank and the host ways have one
-client, ``brl_lpm_upd``, and the ACL banks have one, ``brl_acl_upd``. The
-allocator keeps its bookkeeping in its own RAMs and takes no bank slot. A client can hold requests to several banks at once,
-and they are granted independently, so different banks proceed in parallel.
+The result bank has four lanes of one 20-bit next hop, each a separate RAM
+with its own write enable (``res_acc_t.lane_we``). A request with no lane
+enable set reads the whole word. Slot ``s`` is lane ``s[1:0]`` of word
+``s >> 2``.
 
-The result bank has four lanes of one 20-bit next hop, each a separate RAM with
-its own write enable (``res_acc_t.lane_we``). A request with no lane enable set
-is a read of the whole word. Slot ``s`` is lane ``s[1:0]`` of word ``s >> 2``.
+RAM wrapper
+-----------
+
+``brl_ram_1rw`` has the parameters ``DEPTH`` and ``WIDTH`` and the ports
+``clk``, ``en``, ``we``, ``addr``, ``wdata`` and ``rdata``. Arrays of at most
+4,096 bits are flops. Larger ones tile the platform's SRAM macros when
+``BRL_SYNTH_MACROS`` is defined, and are a behavioural array otherwise.
+
+Any enabled access, a write included, puts the old word at its address on
+``rdata`` in the next clock, and ``rdata`` holds only while ``en`` is low. A
+client must therefore take read data in the clock after its read, or register
+it then. Both forms of the wrapper behave this way. The macro grid loads its
+tile select on writes as well as reads. Otherwise a write into another tile
+would leave the last read's word on ``rdata`` and hide a client that takes it
+too late.
 
 Forced bubble
 -------------
 
-``brl_key`` tells the arbiter in every cycle whether it accepted a lookup
-(``key_arb_intake_busy``). When update work is waiting (any update-side request
-not granted in this cycle, or a walk pending) and the previous 31 cycles all
+``brl_key`` tells the arbiter in each cycle whether it accepted a lookup
+(``key_arb_intake_busy``). When update work is waiting (an update request not
+granted in this cycle, or a walk pending) and the previous 31 cycles all
 accepted a lookup, the arbiter sets ``arb_key_bubble`` for one cycle. It is a
-register, and ``brl_key`` holds request ready low while it is set, so the next
-intake slot is idle and passes every bank in turn. Lookups therefore keep at
+register, and ``brl_key`` holds request ready low while it is set. The next
+intake slot is then idle and passes each bank in turn, and lookups keep at
 least 31 of every 32 intake slots.
 
 Walks
@@ -163,36 +195,68 @@ Walks
 intake register in a cycle in which no lookup is accepted
 (``lpmupd_key_walk_valid``, ``key_lpmupd_walk_ready``). A walk carries a VRF,
 a family, a normalized address and a length. It reads the root entry, and then
-level L for every L with 4L < length while the path exists (the parent's
+level L for each L with 4L < length while the path exists (the parent's
 external bit for the nibble is set). A walk of length 128 reads the root entry
 and both host buckets of its address instead of the trie. A walk produces no
 result and takes no credit, and the ACL banks do not see it.
 
-The pipe reports what a walk reads: the root entry in cycle 2
-(``pipe_lpmupd_walk_root``), every node word with its level and address in
-cycle 4 + 2L (``pipe_lpmupd_walk_node``), the addresses of both host buckets in
-cycle 2 (``pipe_lpmupd_walk_host``), and ``pipe_lpmupd_walk_done`` in cycle 37.
-``brl_lpm_upd`` reads the host buckets themselves through its update port.
-It keeps at most one walk in flight.
+The pipe reports what a walk reads:
 
-Route engine and allocator
---------------------------
+=============================  ========  =========================================
+Report                         Cycle     Contents
+=============================  ========  =========================================
+``pipe_lpmupd_walk_root``      2         root entry
+``pipe_lpmupd_walk_host``      2         addresses of both host buckets
+``pipe_lpmupd_walk_node``      4 + 2L    node word with its level and address
+``pipe_lpmupd_walk_done``      37        end of the walk
+=============================  ========  =========================================
+
+The walk's own reads of the host ways go unused, because ``brl_lpm_upd`` reads
+the host buckets itself through its update port. The engine keeps at most one
+walk in flight.
+
+Route engine
+------------
 
 ``brl_cmd`` hands route commands to ``brl_lpm_upd`` with a valid/ready
-handshake (``route_cmd_t``, addresses already normalized and host bits beyond
-the length cleared). The engine runs one command at a time and answers with
-``lpmupd_cmd_done_valid`` and a status, held until ``cmd_lpmupd_done_ready``.
+handshake (``route_cmd_t``, with the address already normalized and the bits
+beyond the length cleared). The engine runs one command at a time and answers
+with ``lpmupd_cmd_done_valid`` and a status, held until
+``cmd_lpmupd_done_ready``.
 
-A command walks, plans, reserves every new array, writes the new arrays,
-commits with one word write, and then frees the old arrays. While the walk
-runs, the planner (``brl_lpm_plan``) keeps only two node words: the deepest one
-on the path, and the deepest one above the target that would survive a
-collapse (it holds a prefix or at least two children). The address of every
-node on the path goes into the pointer register for that bank in the
-allocator client (``brl_lpm_reserve``), where a collapse later finds the
-single-word arrays it frees. Two registered steps
-after the walk give the status, the banks to reserve and free, the one array
-to copy and the commit word. No node word on the path is read twice.
+A command walks, plans, reserves each new array, writes the new arrays,
+commits with one word write and then frees the old arrays. While the walk
+runs, the planner (``brl_lpm_plan``) keeps only two node words. One is the
+deepest word on the path, and the other is the deepest one above the target
+that would survive a collapse (it holds a prefix or at least two children).
+The address of each node on the path goes into the pointer register for that
+bank in the allocator client (``brl_lpm_reserve``), where a collapse later
+finds the single-word arrays it frees. Two registered steps after the walk
+give the status, the banks to reserve and free, the one array to copy and the
+commit word. No node word on the path is read twice.
+
+Reserving and freeing
+~~~~~~~~~~~~~~~~~~~~~
+
+The allocator serves one request at a time. A request (``alloc_req_t``) carries
+the bank (0 to 15 for the node banks, 16 for the result bank), a size in words
+or slots, and whether a delete asks. The answer comes some cycles later as
+``alloc_lpmupd_rsp_valid`` with ``ok`` and the pointer (a word address in a
+node bank, a slot number in the result bank), or with ``ok`` low for
+out-of-memory. A free (``alloc_free_t``) carries the bank, pointer and size,
+whether the array was linked and must therefore go through quarantine, and
+whether it may refill the delete reserve.
+
+``brl_lpm_reserve`` is the engine's side of these two ports. It asks for the
+command's arrays one bank at a time, lowest bank first, and keeps one pointer
+per bank. If any answer is out-of-memory, it stops asking. Once all answers
+are in, it returns the arrays it did get as unlinked frees, and the command
+ends as table full with nothing written. The frees of a command's old arrays
+are sent only after the clock in which its commit was performed, again one
+bank at a time, and the completion follows them.
+
+Array copy
+~~~~~~~~~~
 
 The one array copy (``brl_lpm_copy``) is streamed. For each word of the new
 array we read the old word that feeds it and write it to the new array, with
@@ -203,44 +267,69 @@ the last two old words it read and reads the next one only when the new word
 needs it.
 
 The copy follows each read with a delayed valid bit of ``UPD_READ_CLOCKS``
-stages and shifts the word into its window in the clock the word arrives (see
-Bank sharing). It loads no request while a read is still more than one clock
-from its data. A write then finds its old words in the window, and a waiting
-read keeps a stable access word, whose unused write data also comes from the
-window. A copy of n words costs about n reads and n writes in its bank, and
-with every slot idle one node word takes five clocks. The single-word nodes and
-the one-slot result array of a new path go to their own banks at the same time,
-and the commit waits until every one of these writes has been performed. The
-engine assumes only that an array it reserves is contiguous (words in a node
-bank, slots in the result bank), which holds because the allocator places no
-array across a page. The largest arrays are 16 node words and 30 result slots,
-so every request fits in one page of 32 granules. ``brl_lpm_upd_chk`` asserts
-that every request asks for 1 to 16 words in a node bank or 1 to 30 slots in
-the result bank, and that every array handed out or freed lies inside one page
-(pointer modulo 32, plus size, is at most 32).
+stages and shifts the word into its window in the clock the word arrives. It
+loads no request while a read is still more than one clock from its data. A
+write then finds its old words in the window, and a waiting read keeps a
+stable access word, whose unused write data also comes from the window. A
+copy of n words costs about n reads and n writes in its bank, and with all
+slots idle one node word takes five clocks. The single-word nodes and the
+one-slot result array of a new path go to their own banks at the same time,
+and the commit waits until all of these writes have been performed.
+
+The engine assumes only that an array it reserves is contiguous (words in a
+node bank, slots in the result bank). This holds because the allocator places
+no array across a page. Any request fits in one page of 32 granules, since the
+largest arrays are 16 node words and 30 result slots. ``brl_lpm_upd_chk``
+asserts that each request asks for 1 to 16 words in a node bank or 1 to 30
+slots in the result bank, and that each array handed out or freed lies inside
+one page (pointer modulo 32, plus size, is at most 32).
+
+Host routes
+~~~~~~~~~~~
 
 Host routes (``brl_lpm_host``) take only the two bucket addresses from the
 walk. The engine reads both buckets and compares them one entry per clock, so
-one comparator serves all eight entries. It has at most one host read in
-flight, so it never reads both ways in one clock, which the shared host read
-data port needs (``brl_lpm_upd_chk`` asserts it). Every state that takes a
-bucket waits for a delayed valid bit, as the copy does. An add or delete then
-changes one entry of a bucket and writes the bucket back. The way-1 bucket is
-still held after the compare, and a way-0 bucket is read again with the entry
-merged in as the read data is registered. When both buckets are full, the
-search follows one path of at most ``MOVE_BOUND`` moves and keeps only the
-bucket index and slot of each step. The moves then run from the free end
-backwards. Each move reads the bucket the entry leaves, then the bucket it
-enters with the entry merged in, and writes that bucket. The old copy is
-overwritten only by the next move, which starts after the write of the new copy
-was performed, so the entry can be found at every clock. After reset the same
-module clears both host ways.
+one comparator serves all eight entries. Because it has at most one host read
+in flight, it never reads both ways in one clock, as the shared host read data
+port requires (``brl_lpm_upd_chk`` asserts it). A state that takes a bucket
+waits for a delayed valid bit, as the copy does. An add or delete then changes
+one entry of a bucket and writes the bucket back. The way-1 bucket is still
+held after the compare, while a way-0 bucket is read again and the entry is
+merged in as the read data is registered.
 
-The route engine of the small build synthesizes to 22,264 cells with a worst
-setup slack of +460 ps at the slow corner (``make synth BUILD=small
-UNIT=brl_lpm_upd``), against a budget of 25,000 cells. We also ran that target
-once with the submodules kept apart (``SYNTH_KEEP_MODULES``), before the
-allocator client moved into ``brl_lpm_reserve``:
+When both buckets are full, the search follows one path of at most
+``MOVE_BOUND`` moves and keeps only the bucket index and slot of each step. The
+moves then run from the free end backwards. Each move reads the bucket the
+entry leaves, then the bucket it enters with the entry merged in, and writes
+that bucket. The old copy is overwritten only by the next move, which starts
+after the write of the new copy was performed. The entry can therefore be found
+at any clock.
+
+Command time and area
+~~~~~~~~~~~~~~~~~~~~~
+
+``unit_lpm_upd`` prints the mean clocks from accepting a command to its
+completion. Its bank model gives each slot to a lookup at random, with the
+load set by ``+LOAD`` (80% by default), and its table is small. The model
+returns read data two clocks after the grant, as the word stood at the grant,
+and noise on all bits in any other clock, and it ends a walk in cycle 37.
+
+=====================  ============  ============
+Lookup load            Trie command  Host command
+=====================  ============  ============
+80%                    130.6         83.3
+90% (``+LOAD=90``)     183.1         116.1
+=====================  ============  ============
+
+These means, in clocks, come from ``make test BUILD=small SEED=11``, with the
+90% row from the same bench binary run again. The route command target is
+measured by ``perf_route_mix`` in ``make perf`` on the large build, and its
+result is in the README under "Measured results", with the engine's cell count
+and slack from ``make synth BUILD=small``.
+
+One synthesis of the engine (``make synth BUILD=small UNIT=brl_lpm_upd``) was
+run with the submodules kept apart (``SYNTH_KEEP_MODULES``), on sources in
+which the allocator client was still part of ``brl_lpm_upd``:
 
 =================================  =======
 Part                               Cells
@@ -251,50 +340,24 @@ Part                               Cells
 ``brl_lpm_upd`` and the client     9,746
 =================================  =======
 
-The host part is the largest because a bucket is written whole, so one 644-bit
+The host part is the largest because a bucket is written whole. One 644-bit
 bucket is held in flops while its write waits for a slot, and the alternate
 bucket of a moved entry needs the hash of both ways over 140 key bits. About
 1,150 cells of the engine are buffers on port copies, because the host access
-drives both ways and the shared node access drives all 16 levels. Note that
-the engine keeps no path word it could re-read and no whole array, so we left
-the host compare at one entry per clock and did not serialize it further.
+drives both ways and the shared node access drives all 16 levels. The engine
+keeps no path word it could read again and no whole array, so we left the
+host compare at one entry per clock and did not serialize it further.
 
-``unit_lpm_upd`` prints the mean clocks from accepting a command to its
-completion. Its bank model gives each slot to a lookup at random with the load
-set by ``+LOAD`` (80% by default), and its table is small. It returns read data
-two clocks after the grant, as the word stood at the grant, and noise over
-every bit in any other clock, and it ends a walk in cycle 37. With seed 11 on
-the small build (``make test BUILD=small SEED=11``) it measured 130.6 clocks
-per trie command and 83.3 per host command at 80%, and 183.1 and 116.1 at 90%
-(the same bench binary run with ``+LOAD=90``). The route command target of the
-requirements is measured by ``perf_route_mix`` in ``make perf`` on the large
-build.
+Allocator
+---------
 
-The allocator serves one request at a time (``alloc_req_t``: bank 0 to 15 for
-the node banks, 16 for the result bank, a size in words or slots, and whether a
-delete asks). The answer comes some cycles later as ``alloc_lpmupd_rsp_valid``
-with ``ok`` and the pointer (a word address in a node bank, a slot number in
-the result bank), or ``ok`` low for out-of-memory. Frees (``alloc_free_t``)
-carry the bank, pointer and size, whether the array was linked (it then enters
-quarantine for ``QUARANTINE_CLOCKS`` from the clock the free is accepted) and
-whether it may refill the delete reserve. ``brl_lpm_upd`` sends the frees of a
-command's old arrays only after the clock in which its commit was performed,
-and sends its completion after them.
-
-``brl_lpm_reserve`` is the engine's side of these two ports. It asks for the
-command's arrays one bank at a time, lowest bank first, and keeps one pointer
-per bank. If any answer is out-of-memory, it stops asking, and once every
-answer is in it returns the arrays it did get as unlinked frees, so the
-command ends as table full with nothing written. After the commit it sends the
-frees of the old arrays, again one bank at a time.
-
-We cut every bank into pages of 32 granules (``PAGE_GRANULES``), where a
-granule is a node word or a result slot, and no array crosses a page. For every
-page the allocator keeps a free map with one bit per granule (set when free) and
-the start of its longest free run. The pages of a bank that have room sit on
-doubly linked lists by class, which is the length of the longest free run (1 to
-32). A full page is on no list. All of this lives in the allocator's own RAMs,
-which no lookup reads, so the allocator never needs a bank slot.
+We cut each bank into pages of 32 granules (``PAGE_GRANULES``), where a granule
+is a node word or a result slot, and no array crosses a page. For each page the
+allocator keeps a free map with one bit per granule (set when free) and the
+start of its longest free run. The pages of a bank that have room sit on doubly
+linked lists by class, which is the length of the longest free run (1 to 32). A
+full page is on no list. All of this lives in the allocator's own RAMs. No
+lookup reads them, and the allocator never needs a bank slot.
 
 ==========  ===============  ===================================================
 RAM         Entries          Contents
@@ -306,80 +369,361 @@ head        bank x class     first page of each list
 reserve     bank x size      valid and pointer of each delete reserve block
 ==========  ===============  ===================================================
 
-Pages are numbered across all banks, node banks first, so the small build has
-2,048 pages. A flop per bank and class says whether that list holds a page, and
-every bank has a fresh-page pointer: the pages at and above it are whole and on
-no list yet.
+Pages are numbered across all banks, node banks first, and the small build has
+2,048 of them. A flop per bank and class says whether that list holds a page.
+Each bank also has a fresh-page pointer, and the pages at and above it are
+whole and on no list yet.
 
-An allocation of size n takes the smallest class at or above n that has a page
-in the bank, reads the head page of that list, and places the array at the
-start of the page's longest run. When no list fits, it takes the page at the
-fresh-page pointer. The new map then goes through a two-stage search for its
-longest run, and the page moves to the list of its new class. For example, a
-result page with slots 0 to 11 in use sits on list 20. An array of 5 slots goes
-to slot 12, and the page moves to list 15. A release sets the array's bits in
-the map, which merges it with any free neighbours, and moves the page up, so a
-page whose arrays have all gone is on list 32 again.
+An allocation of size n takes the smallest class at or above n that has a
+page in the bank, reads the head page of that list, and places the array at
+the start of the page's longest run. When no list fits, it takes the page at
+the fresh-page pointer. The new map then goes through a two-stage search for
+its longest run, and the page moves to the list of its new class. A release
+sets the array's bits in the map, which merges it with any free neighbours,
+and moves the page up, so a page whose arrays have all gone is on list 32
+again. For example, a result page with slots 0 to 11 in use sits on list 20.
+An array of 5 slots goes to slot 12, and the page moves to list 15.
 
 The sequencer and four of the five RAMs are in ``brl_alloc``. The delete
 reserve (its layout, the reserve table RAM and the take and refill steps) and
 the initialization counter are in ``brl_alloc_reserve``. The per-bank flops
 (list bits, fresh-page pointer, largest class and free count) are in
-``brl_alloc_bank``, and the longest-run search is ``brl_alloc_run``, a tree of
+``brl_alloc_bank``. The longest-run search is ``brl_alloc_run``, a tree of
 five merge levels with a register after level three and one at its output.
 
-Every operation is a fixed sequence of at most eleven clocks, with at most four
+Each operation is a fixed sequence of at most eleven clocks, with at most four
 accesses to any one RAM. The response is valid six clocks after the request is
-accepted (three for a fresh page, four for a reserve block), and the list moves
-finish before the next request is taken. Releases run whenever no request is
-waiting.
+accepted (three for a fresh page, four for a reserve block), and the list
+moves finish before the next request is taken. Releases run whenever no
+request is waiting.
 
-A free enters an eight-entry quarantine FIFO (``brl_alloc_quarantine``) with a stamp and reaches its map
-once ``QUARANTINE_CLOCKS`` have passed since it was accepted, or at once if the
-array was never linked. Free ready is low while the FIFO is full and in the
-clock of each response. An allocation that finds no page waits while the FIFO
-holds anything, running the releases as they ripen, and answers out-of-memory
-only when the FIFO is empty and still nothing fits. ``alloc_busy`` is high
-while a request or a release is in progress or a free is in the FIFO, and
-``STATUS`` reports it as route engine work.
+Quarantine
+~~~~~~~~~~
 
-Every bank holds a delete reserve of one block of each size below its largest
-(1 to 15 words in a node bank, 1 to 29 slots in the result bank) as allocated
-runs that adds never see. After reset the blocks are laid out largest first,
-each in the first page with room. This fills a node bank up to word 120 and the
+A free enters an eight-entry quarantine FIFO (``brl_alloc_quarantine``) with a
+stamp. It reaches its map once ``QUARANTINE_CLOCKS`` have passed since it was
+accepted, or at once if the array was never linked. Free ready is low while
+the FIFO is full and in the clock of each response. An allocation that finds
+no page waits while the FIFO holds anything, running the releases as they
+ripen, and answers out-of-memory only when the FIFO is empty and still nothing
+fits. ``alloc_busy`` is high while a request or a release is in progress or a
+free is in the FIFO, and ``STATUS`` reports it as route engine work.
+
+Delete reserve
+~~~~~~~~~~~~~~
+
+Each bank holds a delete reserve of one block of each size below its largest (1
+to 15 words in a node bank, 1 to 29 slots in the result bank), as allocated
+runs that adds never see. Initialization lays the blocks out largest first,
+each in the first page with room. They fill a node bank up to word 120 and the
 result bank up to slot 435 with only the last page short, and that page goes on
-the list of its free run. A delete request below the largest size gets the
-reserve block of its size. A delete shrinks its array by exactly one granule,
-so when a free with ``refill`` set leaves quarantine the reserve takes back the
-block one granule shorter from the front of the array, if that block is
-missing, and the last granule is released. A delete that finds its block
-missing waits for that refill, which is already in the FIFO because the route
-engine completes a command only after its frees are accepted. Should the FIFO
-empty with the block still missing, the delete is served like an add.
+the list of its free run.
 
-After reset the allocator writes the reserve table and the maps of the reserve
-pages, one bank and size per clock (544 clocks), with request and free ready
-low. That ends before the route engine has cleared the host ways (1,024 clocks
-in the small build), so ``init_done`` does not wait for the allocator.
+A delete request below the largest size gets the reserve block of its size. A
+delete shrinks its array by one granule. When a free with ``refill`` set
+leaves quarantine, the reserve takes back the block one granule shorter from
+the front of the array, if that block is missing, and the last granule is
+released. A delete that finds its block missing waits for that refill, which
+is already in the FIFO because the route engine completes a command only after
+its frees are accepted. Should the FIFO empty with the block still missing,
+the delete is served like an add.
+
+Occupancy
+~~~~~~~~~
 
 The free count of a bank (``alloc_cmd_free_words``) counts the granules that
 are in no live array, so quarantined and reserve granules count as free. It
 drops when a response is sent and rises when a free is accepted. Beside it,
-``alloc_cmd_largest_class`` gives the largest class that has a page, 32 while a
-whole page remains and 0 when no page has a free granule. A full bank therefore
-still shows its reserve in the free count, while its largest class reads 0.
-Pages still fragment (a page of scattered single free granules is class 1), and
-the largest class tells a fragmented bank from a full one.
+``alloc_cmd_largest_class`` gives the largest class that has a page. It reads
+32 while a whole page remains and 0 when no page has a free granule. Pages can
+still fragment (a page of scattered single free granules is class 1), and
+software tells a fragmented bank from a full one by comparing the two, as the
+interface specification shows under "Occupancy".
+
+ACL engine and probe
+--------------------
+
+``brl_acl_upd`` owns the tuple masks and the stashes, which are flops, and
+drives them to the probe. It reads and writes the bucket banks through the
+arbiter like the route engine. It also owns the active version bit, which it
+flips in a clock of its choosing between two lookups, and ``brl_key`` samples
+that bit.
+
+Probe
+~~~~~
+
+The probe keeps no copy of a bucket or of the stash. It compares the four
+bucket entries of a tuple on the outputs of its two banks and the four stash
+entries on the engine's flops, all in cycle 2. Inside one tuple only copies of
+one rule can hit, because a key is unique in each version and the copies of a
+moved rule are identical. The hits are therefore ORed together in the same
+clock, and only the tuple's match, priority, rule and action are registered.
+This keeps 36 flops per tuple instead of 36 per entry. A lookup matches an
+entry only if the entry's live bit for the lookup's version is set, and that
+bit is tested in the same clock. This keeps a rule staged in the inactive
+version from matching before its commit.
+
+The probe does not pipeline the masks either. It reads a tuple's mask in
+cycle 0 for the hash and again in cycle 2 for the compare. This is safe
+because the engine changes a mask only while its tuple holds no entry in
+either version, and then no lookup in flight can match anything in that
+tuple. The bound checker of ``brl_acl_upd`` asserts that nothing of the tuple
+is live in its banks or its stash in the clock a mask changes.
+
+Across tuples the larger priority wins, and a tie goes to the lower tuple
+index. Groups of four tuples are reduced in cycle 3 and the groups in cycle 4,
+and a delay line carries the result to cycle 35.
+
+Bucket hashes
+~~~~~~~~~~~~~
+
+Bucket addresses come from ``acl_hash`` in ``brl_pkg``, which the engine uses
+too. The masked key is folded by XOR to 32 bits for way 0 and to 29 bits for
+way 1. We read the fold as a polynomial over GF(2), reduce it modulo a
+primitive polynomial whose degree is the bucket address width, and XOR in a
+constant offset per way. The whole hash is a constant XOR matrix. Each address
+bit is one XOR tree of the masked key, and the fold costs about a third of a
+full 315-bit matrix. ``host_hash`` is built the same way over the 140 bits of
+VRF and address, without a fold.
+
+We chose this form for what it does to single key bits. Fold position i moves
+the address by x^i modulo the polynomial, and for a primitive polynomial of
+degree n these columns are distinct and nonzero over any 2^n - 1 consecutive
+positions. With 7 address bits (small build) or 9 (large build), each fold
+position of a way therefore moves the address in a different way. Two key bits
+share a column in one way only when the fold puts them on the same position,
+32 or 29 bits apart, and because the widths differ no two bits share both. Two
+keys that differ in one or two bits therefore never share both buckets. For
+example, destination ports 4 and 8 in otherwise equal keys get different
+buckets in both ways. We do not use a CRC-16 cut to the address width,
+because its low bits come from its last few steps, and it gave way 1 the same
+column for destination port bits 1 to 7.
+
+``hash_poly`` lists the polynomials without their top term:
+
+=======  ===========  ================  ================  =========================
+Build    ACL address  ACL ways 0 and 1  Host address      Host ways 0 and 1
+=======  ===========  ================  ================  =========================
+small    7 bits       0x65, 0x39        10 bits           0x01B, 0x31D
+large    9 bits       0x173, 0x16D      14 bits           0x3303, 0x0CF
+formal   1 bit        x + 1, x          2 bits            x^2 + x + 1 in both
+=======  ===========  ================  ================  =========================
+
+For the two ACL widths we took, among the primitive polynomials of each
+width, a pair with few ones in its columns. Over both ways of the small build
+the matrix holds 158 ones where the CRC-16 matrix held 164 (counted from the
+columns that ``hash_columns`` prints), and the XOR depth is the same. Even so
+the mapped probe grew from 51,340 to 53,447 cells in ``make synth BUILD=small
+UNIT=brl_acl_probe`` when it took these hashes, and its worst register path
+kept its slack. We think the CRC-16 rows of way 1 were close to the parity of
+the whole key, which the mapper can share between rows.
+
+The formal build is the odd one. A one-bit address that sees all key bits is
+the key's parity. With parity in both ways, all keys would get the same pair
+of buckets and no cuckoo path could exist. Way 1 there takes x, so its address
+is fold position 0 alone (key bits 0, 29, 58 and so on). Its host ways hash
+alike, which no proof relies on.
+
+``dv/scripts/hash_columns.py`` checks these properties on the package's own
+functions, and ``make test`` runs it as ``hash_columns`` in each build. Slang
+evaluates both hashes of the small, large and formal builds for each key bit
+alone, and the script prints the column of each key bit and the rank of each
+way. It fails when a column is zero, when two bits of one key field share a
+column in a way while sitting on different fold positions, when two key bits
+share a column in both ways, or when a way's rank is below its address width.
+A field with more positions than the address has nonzero columns (all fields
+in the formal build) must use all nonzero columns instead, and the check
+across ways is then skipped. Way 1 of a one-bit address may ignore key bits
+but must differ from way 0.
+
+Stage commands
+~~~~~~~~~~~~~~
+
+The engine runs one stage command at a time and has one port per way (in
+``brl_acl_port``). Each port holds one request (address, write flag, tuple)
+until its grant, and registers the bucket it reads in the clock after the
+grant. That register is the only copy of a bucket in the engine. One tuple mux
+per way, an AND-OR on a one-hot tuple select, feeds it, and all consumers
+(the duplicate compare, the path search, the writes and the cleanup) work
+from the register. A write is always formed from the bucket read back just
+before it, with one entry replaced or some live bits changed, so the write
+data is logic on the register and not a second register. Both stay unchanged
+until the grant. The engine drives one access per way (``aclupd_arb_acc``)
+with a valid bit per tuple, and ``brl_top`` copies the access to the bank of
+each tuple. A copy on the unit's own outputs would cost one buffer cell per
+bit in synthesis, about 10,000 cells in the small build.
+
+The stash of each tuple is a ring of four entries that moves on by one entry in
+every clock. The engine looks only at the entry at the head of its tuple's
+ring, and can rewrite that entry as it wraps to the tail. Lookups do not see
+the turning, because the probe compares each stash entry wherever it sits. We
+chose the ring because it saves the enable mux of each stash flop (only the
+tail of a ring has a second input), and the engine needs one compare and one
+tuple mux of one entry instead of four. The price is dynamic power in a tuple
+whose stash holds rules, because its flops toggle wherever neighbouring entries
+differ. An empty stash holds zeros and does not toggle.
+
+An add masks its key on acceptance. In the next clock the two hash units give
+the home buckets and both reads are issued. In the four clocks after that,
+each entry of the tuple's stash passes the head and is compared with the key.
+When both buckets are back, a match live in the inactive version in a bucket
+or the stash answers duplicate. Otherwise the rule is written into a free
+slot, in the bucket with more free slots. A delete clears the inactive live
+bit of the matching entry in its bucket, or waits until the entry comes to the
+head of the stash and clears the bit as it wraps.
+
+A stage command completes in the clock after its last write is granted. The
+grant is the clock in which the write is performed, so an acl_commit queued
+behind it cannot flip the version over a write that is still waiting for a
+slot.
+
+Cuckoo moves
+~~~~~~~~~~~~
+
+When both home buckets are full, we search a cuckoo path. It starts in a
+random home bucket (node 0) and evicts a random slot. The hash unit of the
+other way turns the victim's key into its alternate bucket, which becomes the
+next node and is read. The alternate must not already be a node of the path
+in that way, nor the other home bucket. If it is, the other slot gets one try,
+and after that the search gives up. The search stops at the first node with a
+free slot, or gives up when node 8 is full, which bounds a path at 8 moves.
+The path is kept as one address and one slot per node and nothing else. A
+search that gives up changes nothing in the banks. The rule then replaces the
+first free stash entry that comes to the head, or the answer is table full
+when the scan found no free entry.
+
+The path is executed from the free end back. Step j reads node j and node j-1
+again, and because they are in different ways both reads run in parallel.
+Node j is then written with the entry of node j-1 in the slot that was free or
+evicted, and the next step starts only after that write is granted. Node 0
+finally takes the new rule. For example, with nodes 0 (way 1), 1 (way 0) and
+2 (way 1), where node 2 has a free slot, the engine reads nodes 2 and 1,
+writes node 2, reads nodes 1 and 0, writes node 1, reads node 0 and writes
+it. Each hash unit serves both the home bucket of its way (in decode) and the
+alternate bucket of a victim leaving the other way (in the search), because
+the two are never needed in the same clock.
+
+Commit and cleanup
+~~~~~~~~~~~~~~~~~~
+
+acl_commit flips the version in one clock and completes. Cleanup waits
+``ACL_DRAIN_CLOCKS`` + 2 clocks, so that the last lookup of the old version
+has passed its compares, and then copies the active live bit into the
+inactive one. The stash of every tuple is cleaned in one clock. The buckets
+come from a list of those written since the previous commit, which
+``brl_acl_clean`` keeps in a RAM of 2,048 entries ({way, tuple, address}).
+Each stage write adds one entry in the clock it is performed. Cleanup then
+reads each listed bucket once and writes it back only if its inactive bits
+differ. A bucket written twice in one batch is listed twice, and the second
+visit finds it clean and writes nothing. A batch with more than 2,048 stage
+writes stops filling the list, and cleanup then sweeps both ways of every
+bucket of the tuples the batch touched. The next ACL command waits until
+cleanup ends.
+
+Moves and the clearing rule
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each move copies before it clears, and a moved rule must match in every
+clock. Because the banks and the stash are sampled in different clocks, the
+engine must keep one rule. The old copy of a moved entry, in a bucket or in
+the stash, is cleared no earlier than the clock in which its new copy is
+performed. A bank write is performed in the clock in which the arbiter
+presents it to the bank. A stash write is performed in the clock in which the
+engine drives it into the tail of the ring, and the flops show the new value
+from the next clock.
+
+Take a bank write performed in clock c, a stash write in clock d, and a lookup
+that accesses the banks in clock t. No lookup accesses the banks in clock c,
+because the write holds the slot. The lookup sees the bank write if t > c and
+the stash write if d <= t.
+
+========================  ==================================  =============================================
+Move                      Rule                                Lookups that find the rule
+========================  ==================================  =============================================
+stash to bucket           stash cleared in d >= c             t < c in the stash (not yet cleared, d > t),
+                                                              t > c in the bucket
+bucket to stash           bucket cleared in c >= d            t < c in the old bucket, t > c in the stash
+                                                              (d <= c < t)
+bucket to bucket          second write after the first        both copies are read in the same clock
+========================  ==================================  =============================================
+
+For example, the engine writes rule R into a bucket in clock 100 and clears
+its stash entry in clock 100. A lookup that reads the banks in clock 99
+compares the stash as it stands in clock 100, which still holds R, and a
+lookup that reads them in clock 101 finds R in the bucket. Had the engine
+cleared the stash in clock 99, the lookup that read the banks in clock 99
+would have found R in neither place. The probe's unit test breaks the rule by
+one clock in both directions to pin down the sampling clock.
+
+At the edges of the stash offset, a bucket to stash move with the stash write
+in d = t shows that lookup both copies, because the bucket clear cannot be
+performed before t + 1. A stash to bucket move with d = c = t + 1 shows it the
+old stash copy only.
+
+The engine itself moves entries only between buckets. A rule enters a stash
+only as a new rule, live in the inactive version, and leaves it only through
+a stage delete and the cleanup after a commit. The first two rows therefore
+hold for any later engine that moves entries through the stash, but no test
+exercises them. In a bucket to bucket move the old copy is overwritten at
+least three clocks after the new copy is performed, because the next step of
+the path reads its buckets again first. The engine's unit test looks for each
+rule of the active version in every clock in which a lookup could take the
+banks, in the banks as written before that clock and in the stash of the next
+clock.
+
+Search limits and area
+~~~~~~~~~~~~~~~~~~~~~~
+
+The search follows one random path and does not backtrack, and the host-route
+search works the same way, so an add can answer table full while another path
+exists. The loss shows only above the rated 50% load. In ``acl_fill`` (``make
+test``), tuple 0 of the small build held 447 rules in its 512 slots when it
+had answered table full 9 times (456 adds), and in the large build 1,695 of
+2,048 (1,704 adds).
+
+Both ACL units are over their cell budgets in the small build, the probe
+against 50,000 cells and the engine against 40,000 (``make synth BUILD=small
+UNIT=...``). The current counts are in the README under "Measured results".
+We broke the cells down on an earlier synthesis, in which the probe had 51,340
+cells and the engine 50,871, with a worst setup slack of +592 ps before
+placement. In the probe the 64 key compares are most of the 19,101 XOR and
+XNOR cells. The engine holds 13,716 flops, of which the stash is 11,296. Its
+6,025 AO22 and 1,498 OR5 cells (about 7,500) are mostly the tuple mux on the
+read data, and synthesis adds about 4,600 fanout buffers, mostly on the
+one-hot tuple selects of that mux. No clock-gate wrapper is used.
+
+Reset and initialization
+------------------------
+
+All units use the synchronized reset. After it ends, ``brl_lpm_upd`` clears
+the root table and the host ways (the host ways through ``brl_lpm_host``) and
+``brl_acl_upd`` clears the ACL banks, each through its bank ports. Each raises
+its ``*_init_done`` when finished, and request and command ready stay low
+until both have.
+
+At the same time the allocator writes the reserve table and the maps of the
+reserve pages, one bank and size per clock (544 clocks), with request and free
+ready low. That ends before the route engine has cleared the host ways (1,024
+clocks in the small build), so ``init_done`` does not wait for the allocator.
+The node and result banks are not cleared, because after reset no array is
+linked into them.
+
+Valids, states, counters, pointers and credits are reset. Fields captured with
+a command (its opcode too) and the decisions of a plan are not, because they
+are always loaded in the clock before the valid or state that reads them
+rises. Pipeline data registers of the lookup path (``brl_key``, the levels,
+the probe and the stash compare) load in every clock and have no enable, to
+avoid a feedback multiplexer on each bit, since ASAP7 has no enable flop.
+Their contents matter only while the valid that travels with them is set.
 
 Level profile
 -------------
 
-Every trie node is one word in the bank of its level, so the words a level
-needs are the number of distinct nodes there. A prefix of length n has a node
-at every level L with 4L < n, named by its VRF, family and first 4L bits. A /0
-sits in the root entry and an IPv6 /128 in the host ways, so neither has a
-node. For example, an IPv4 /24 has nodes at L0 to L5 and an IPv6 /48 at L0 to
-L11.
+Each trie node is one word in the bank of its level, and a level needs as many
+words as it has distinct nodes. A prefix of length n has a node at each level L
+with 4L < n, named by its VRF, family and first 4L bits. A /0 sits in the root
+entry and an IPv6 /128 in the host ways, so neither has a node. For example, an
+IPv4 /24 has nodes at L0 to L5 and an IPv6 /48 at L0 to L11.
 
 We sized the large build's split of node words (the level table under "Build
 parameters" in the interface specification) from the route tables of the
@@ -408,7 +752,7 @@ Level  ``perf_route_mix``  ``cap_routes``  ``cap_v6_48``  Largest, % of depth
 15     1,133               0               0              13.8
 =====  ==================  ==============  =============  ====================
 
-The ``perf_route_mix`` column counts the 100K-prefix load plus every add of the
+The ``perf_route_mix`` column counts the 100K-prefix load plus the adds of the
 command phases. The 64K lone /48s of the capacity tests give L11 one full
 array of 16 words under each of 4,096 level-10 nodes. The count makes the same
 generator calls as the tests, but a long test can draw other random numbers in
@@ -422,17 +766,21 @@ widen the node pointer past 17 bits and the root entry past one 39-bit macro.
 L0 has room for a level-0 node for each of the 8,192 VRF and family pairs
 beside its delete reserve, and the quiet levels get 8,192 words. The words
 left over go to L4, because real IPv4 tables spread over many more /16s than
-the 32 /12 blocks per VRF of the test generator. The node pointer is as wide as
-the deepest bank needs (17 bits in the large build, 12 in the small).
+the 32 /12 blocks per VRF of the test generator. The node pointer is as wide
+as the deepest bank needs (17 bits in the large build, 12 in the small).
 
 The factor of two is a judgement. ``cap_routes`` ends with level 11 made up of
-full 16-word arrays, and other tables and seeds have not been run at full size.
+full 16-word arrays, and other tables and seeds have not been run at full
+size.
 
 ``level_profile`` fails when a level's largest need is above 75% of its depth
-less the 120-word delete reserve. We keep that quarter for page fragmentation,
-because ``route_churn`` on the small build strands about 16% of L5 in runs
-shorter than the arrays that want them. The test also checks that
-``FREE_WORDS`` of every node bank reads the depth after reset.
+less the 120-word delete reserve. We keep that quarter for page
+fragmentation, because ``route_churn`` on the small build strands about 16% of
+L5 in runs shorter than the arrays that want them. The test also checks that
+``FREE_WORDS`` of each node bank reads the depth after reset.
+
+Small build
+~~~~~~~~~~~
 
 The small build has no rated route count, and its level profile was not sized
 from node counts as the large one was. ``rotated_fill`` needs 1,024 words at
@@ -442,330 +790,37 @@ that the small build has in all. That test takes table full where the model
 allows it, so its count is printed and not checked.
 
 The /21 to /24 mix of ``route_churn`` fills node bank L5 first, so the test
-never holds the table near 90% of the result bank. At seed 11 the first table
-full came at 5,451 of 32,768 result slots (16.6%), when an add needed a run of
-3 granules in L5 and the longest free run there was 2. The words held in every
-bank match the live arrays after the fill, after the churn and after every
-route is deleted, so nothing leaks.
+never holds the table near 90% of the result bank. At seed 11 (``make perf``)
+the first table full came at 5,451 of 32,768 result slots (16.6%), when an add
+needed a run of 3 granules in L5 and the longest free run there was 2. The
+words held in each bank match the live arrays after the fill, after the churn
+and after all routes are deleted, which shows that nothing leaks.
 
 The small build answers table full from about 3,450 routes of
-``route_random``'s mix. Run with ``+COMMANDS=20000`` at seeds 7 and 8, that
-test had 862 and 894 adds refused from about command 11,500 on, every one in
-node bank 9 (about 800 of its 1,024 words in use, child arrays of 7 to 9
-words) or bank 10 (904 of 1,024), and every lookup matched the model. CI runs
-2,000 commands, which stay below that limit.
-
-ACL engine and probe
---------------------
-
-``brl_acl_upd`` owns the tuple masks and the stashes, which are flops, and
-drives them to the probe. It reads and writes the bucket banks through the
-arbiter like the route engine. It owns the active version bit, which it flips
-in a clock of its choosing between two lookups, and ``brl_key`` samples it.
-
-The probe keeps no copy of a bucket or of the stash. It compares the four
-bucket entries of a tuple on the outputs of its two banks and the four stash
-entries on the engine's flops, all in cycle 2. Inside a tuple only identical
-copies of one rule can hit, so the hits are ORed together in the same clock,
-and only the tuple's match, priority, rule and action are registered. This
-keeps 36 flops per tuple instead of 36 per entry. A lookup matches an entry only if
-the entry's live bit for the lookup's version is set, and that bit is tested in
-the same clock. A rule staged in the inactive version therefore never matches
-before its commit.
-
-Bucket addresses come from ``acl_hash`` in ``brl_pkg``, which the engine uses
-too. The masked key is folded by XOR to 32 bits for way 0 and to 29 bits for
-way 1. We read the fold as a polynomial over GF(2), reduce it modulo a
-primitive polynomial whose degree is the bucket address width, and XOR in a
-constant offset per way. All of it is a constant XOR matrix, so every address
-bit is one XOR tree of the masked key, and the fold costs about a third of a
-full 315-bit matrix. ``host_hash`` is built the same way over the 140 bits of
-VRF and address, without a fold.
-
-The point of this form is what it does to single key bits. Fold position i
-moves the address by x^i modulo the polynomial, and for a primitive
-polynomial of degree n these columns are distinct and nonzero over any
-2^n - 1 consecutive positions. With 7 address bits (small build) or 9 (large
-build), every fold position of a way therefore moves the address in its own
-way. Two key bits share a column in one way only when the fold puts them on
-the same position, 32 or 29 bits apart, and because the widths differ no two
-bits share both. So two keys that differ in one or two bits never share both
-buckets. For example, destination ports 4 and 8 in otherwise equal keys get
-different buckets in both ways. We do not use a CRC-16 cut to the address
-width, because its low bits come from its last few steps, and it gave way 1
-the same column for destination port bits 1 to 7.
-
-The polynomials are listed in ``hash_poly`` without their top term:
-
-=======  ===========  ================  ================  =========================
-Build    ACL address  ACL ways 0 and 1  Host address      Host ways 0 and 1
-=======  ===========  ================  ================  =========================
-small    7 bits       0x65, 0x39        10 bits           0x01B, 0x31D
-large    9 bits       0x173, 0x16D      14 bits           0x3303, 0x0CF
-formal   1 bit        x + 1, x          2 bits            x^2 + x + 1 in both
-=======  ===========  ================  ================  =========================
-
-Among the primitive polynomials of each width we took, for the two ACL widths,
-a pair with few ones in its columns. Over both ways of the small build the
-matrix holds 158 ones where the CRC-16 matrix held 164 (counted from the
-columns that ``hash_columns`` prints), and the XOR depth is the same. Even so
-the mapped probe grew from 51,340 to 53,447 cells in ``make synth BUILD=small
-UNIT=brl_acl_probe`` when it took these hashes, and its worst register path
-kept its slack. We think the CRC-16 rows of way 1 were close to the parity of
-the whole key, which the mapper can share between rows.
-
-The formal build is the odd one. A one-bit address that sees every key bit is
-the key's parity, and with parity in both ways every key would get the same
-pair of buckets and no cuckoo path could exist. Way 1 there takes x, so its
-address is fold position 0 alone (key bits 0, 29, 58 and so on). Its host ways
-hash alike, which no proof relies on.
-
-``dv/scripts/hash_columns.py`` checks all of this on the package's own
-functions, and ``make test`` runs it as ``hash_columns`` in each build. Slang
-evaluates both hashes of the small, large and formal builds for every key bit
-alone, and the script prints the column of every key bit and the rank of each
-way. It fails when a column is zero, when two bits of one key field share a
-column in a way while sitting on different fold positions, when two key bits
-share a column in both ways, or when a way's rank is below its address width.
-A field with more positions than the address has nonzero columns (every field
-in the formal build) must use every nonzero column instead, and the check
-across ways is then skipped. Way 1 of a one-bit address may ignore key bits
-but must differ from way 0.
-
-The probe does not pipeline the masks either. It reads a tuple's mask in cycle
-0 for the hash and again in cycle 2 for the compare. This is safe because the
-engine changes a mask only while its tuple holds no entry in either version,
-and then no lookup in flight can match anything in that tuple. The bound
-checker of ``brl_acl_upd`` asserts that nothing of the tuple is live in its
-banks or its stash in the clock a mask changes.
-
-Inside one tuple only copies of one rule can match, because a key is unique in
-each version and the copies of a moved rule are identical, so the probe takes
-any hit. Across tuples the larger priority wins and a tie goes to the lower
-tuple index. Groups of four tuples are reduced in cycle 3 and the groups in
-cycle 4, and a delay line carries the result to cycle 35.
-
-The engine runs one stage command at a time and has one port per way (in
-``brl_acl_port``). Each port holds one request (address, write flag, tuple)
-until its grant, and registers the bucket it reads in the clock after the
-grant. That register is the only copy of a bucket in the engine. One tuple mux
-per way, an AND-OR on a one-hot tuple select, feeds it, and every consumer
-(the duplicate compare, the path search, the writes and the cleanup) works
-from the register. A write is always formed from the bucket read back just
-before it, with one entry replaced or some live bits changed, so the write
-data is logic on the register and not a second register. Both stay unchanged
-until the grant. The engine drives one access per way (``aclupd_arb_acc``)
-with a valid bit per tuple, and ``brl_top`` copies the access to every tuple's
-bank. A copy on the unit's own outputs would cost one buffer cell per bit in
-synthesis, about 10,000 cells in the small build.
-
-The stash of each tuple is a ring of four entries that moves on by one entry
-in every clock. The engine looks only at the entry at the head of its tuple's
-ring, and can rewrite that entry as it wraps to the tail. The probe compares
-every stash entry wherever it sits, so lookups never see the turning. We
-chose the ring because it saves the enable mux of every stash flop (only the
-tail of a ring has a second input), and the engine needs one compare and one
-tuple mux of one entry instead of four. The price is dynamic power in a tuple
-whose stash holds rules, because its flops toggle wherever neighbouring
-entries differ. An empty stash holds zeros and does not toggle.
-
-An add masks its key on acceptance. In the next clock the two hash units
-give the home buckets and both reads are issued. In the four clocks after
-that, every entry of the tuple's stash passes the head and is compared with
-the key. When both buckets are back, a match live in the inactive version in
-a bucket or the stash answers duplicate. Otherwise the rule is written into a
-free slot, in the bucket with more free slots. A delete clears the inactive
-live bit of the matching entry in its bucket, or waits until the entry comes
-to the head of the stash and clears the bit as it wraps. A stage command
-completes in the clock after its last write is granted, and the grant is the
-clock in which the write is performed, so an acl_commit queued behind it never
-flips the version over a write that is still waiting for a slot.
-
-When both home buckets are full, we search a cuckoo path. It starts in a
-random home bucket (node 0) and evicts a random slot. The hash unit of the
-other way turns the victim's key into its alternate bucket, which becomes
-the next node and is read. The alternate must not already be a node of the
-path in that way, nor the other home bucket. If it is, the other slot gets
-one try, and after that the search gives up. The search stops at the first
-node with a free slot, or gives up when node 8 is full, which bounds a path
-at 8 moves. The path is kept as one address and one slot per node and
-nothing else. A search that gives up changes nothing in the banks. The rule
-then replaces the first free stash entry that comes to the head, or the
-answer is table full when the scan found no free entry.
-
-The search follows one random path and does not backtrack, and the host-route
-search works the same way, so an add can answer table full while another path
-exists. The loss shows only above the rated 50% load. In ``acl_fill``, tuple 0
-of the small build held 447 rules in its 512 slots when it had answered table
-full 9 times (456 adds), and in the large build 1,695 of 2,048 (1,704 adds).
-
-The path is executed from the free end back. Step j re-reads node j and node
-j-1, which are in different ways, so both reads run in parallel. Node j is
-then written with the entry of node j-1 in the slot that was free or evicted,
-and the next step starts only after that write is granted. Node 0 finally
-takes the new rule. For example, with nodes 0 (way 1), 1 (way 0) and 2 (way
-1), where node 2 has a free slot, the engine reads nodes 2 and 1, writes node
-2, reads nodes 1 and 0, writes node 1, reads node 0 and writes it. Each hash
-unit serves both the home bucket of its way (in decode) and the alternate
-bucket of a victim leaving the other way (in the search), because the two
-are never needed in the same clock.
-
-acl_commit flips the version in one clock and completes. Cleanup waits
-``ACL_DRAIN_CLOCKS`` + 2 clocks, so that the last lookup of the old version
-has passed its compares, and copies the active live bit into the inactive
-one. The stash of every tuple is cleaned in one clock. The buckets come from
-a list of the buckets written since the previous commit, which ``brl_acl_clean``
-keeps in a RAM of 2,048 entries ({way, tuple, address}). Every stage write
-adds one entry in the clock it is performed. Cleanup then reads each listed
-bucket once and writes it back only if its inactive bits differ. A bucket
-written twice in one batch is listed twice, and the second visit finds it
-clean and writes nothing. A batch with more than 2,048 stage writes stops
-filling the list, and cleanup then sweeps both ways of every bucket of the
-tuples the batch touched. The next ACL command waits until cleanup ends.
-
-Both ACL units are over their budgets in the small build, the probe against
-50,000 cells and the engine against 40,000 (``make synth BUILD=small
-UNIT=...``, current counts in the README). We broke the cells down on an
-earlier synthesis, in which the probe had 51,340 cells and the engine 50,871
-with a worst setup slack of +592 ps before placement. In the probe the 64 key
-compares are most of the 19,101 XOR and XNOR cells. The engine holds 13,716
-flops, of which the stash is 11,296. Its 6,025 AO22 and 1,498 OR5 cells (about
-7,500) are mostly the tuple mux on the read data, and synthesis adds about
-4,600 fanout buffers, mostly on the one-hot tuple selects of that mux. No
-clock-gate wrapper is used.
-
-Moves and the clearing rule
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Every move copies before it clears, and a moved rule must match in every clock.
-Because the banks and the stash are sampled in different clocks, the engine
-must keep one rule: the old copy of a moved entry, in a bucket or in the stash,
-is cleared no earlier than the clock in which its new copy is performed. A bank
-write is performed in the clock in which the arbiter presents it to the bank. A
-stash write is performed in the clock in which the engine drives it into the
-tail of the ring, and the flops show the new value from the next clock.
-
-Take a bank write performed in clock c and a stash write in clock d, and a
-lookup that accesses the banks in clock t. No lookup accesses the banks in
-clock c, because the write holds the slot. The lookup sees the bank write if
-t > c and the stash write if d <= t.
-
-========================  ==================================  =============================================
-Move                      Rule                                Lookups that find the rule
-========================  ==================================  =============================================
-stash to bucket           stash cleared in d >= c             t < c in the stash (not yet cleared, d > t),
-                                                              t > c in the bucket
-bucket to stash           bucket cleared in c >= d            t < c in the old bucket, t > c in the stash
-                                                              (d <= c < t)
-bucket to bucket          second write after the first        both copies are read in the same clock
-========================  ==================================  =============================================
-
-For example, the engine writes rule R into a bucket in clock 100 and clears
-its stash entry in clock 100. A lookup that reads the banks in clock 99
-compares the stash as it stands in clock 100, which still holds R, and a
-lookup that reads them in clock 101 finds R in the bucket. Had the engine
-cleared the stash in clock 99, the lookup that read the banks in clock 99
-would have found R in neither place. The probe's unit test breaks the rule by
-one clock in both directions to pin down the sampling clock.
-
-At the edges of the stash offset, a bucket to stash move with the stash
-write in d = t shows that lookup both copies, because the bucket clear cannot
-be performed before t + 1. A stash to bucket move with d = c = t + 1 shows it
-the old stash copy only.
-
-The engine itself moves entries only between buckets. A rule enters a stash
-only as a new rule, live in the inactive version, and leaves it only through
-a stage delete and the cleanup after a commit, so the first two rows hold for
-any later engine that moves entries through the stash but are not exercised
-today. In a bucket to bucket move the old copy is overwritten at least three
-clocks after the new copy is performed, because the next step of the path
-re-reads its buckets first. The engine's unit test looks for every rule of
-the active version in every clock in which a lookup could take the banks, in
-the banks as written before that clock and in the stash of the next clock.
-
-Reset and initialization
-------------------------
-
-All units use the synchronized reset. After it ends, ``brl_lpm_upd`` clears
-the root table and the host ways and ``brl_acl_upd`` clears the ACL banks
-through their bank ports. Each raises its ``*_init_done`` when finished, and
-request and command ready stay low until both have.
-
-Valids, states, counters, pointers and credits are reset. Fields captured with
-a command (its opcode too) and the decisions of a plan are not, because they
-are always loaded in the clock before the valid or state that reads them
-rises. Pipeline data registers of the lookup path (``brl_key``, the levels,
-the probe and the stash compare) load every clock and have no enable, to avoid
-a feedback multiplexer on each bit, since ASAP7 has no enable flop. Their
-contents matter only while the valid that travels with them is set.
-
-RAM wrapper
------------
-
-``brl_ram_1rw`` has parameters ``DEPTH`` and ``WIDTH`` and ports ``clk``,
-``en``, ``we``, ``addr``, ``wdata`` and ``rdata``. Arrays of at most 4,096 bits
-are flops. Larger ones tile the platform's SRAM macros when
-``BRL_SYNTH_MACROS`` is defined and are a behavioral array otherwise.
-
-Every enabled access, a write included, puts the old word at its address on
-``rdata`` in the next clock, and ``rdata`` holds only while ``en`` is low. A
-client must therefore take read data in the clock after its read, or register
-it then. Both forms of the wrapper behave exactly this way. The macro grid
-loads its tile select on writes as well as reads, because otherwise a write
-into another tile would leave the last read's word on ``rdata`` and hide a
-client that uses it too late.
+``route_random``'s mix. Run with ``+COMMANDS=20000`` at seeds 7 and 8 (``make
+test BUILD=small`` with that plusarg), the test had 862 and 894 adds refused
+from about command 11,500 on, all of them in node bank 9 (about 800 of its
+1,024 words in use, child arrays of 7 to 9 words) or bank 10 (904 of 1,024),
+and every lookup matched the model. CI runs 2,000 commands, which stay below
+that limit.
 
 Physical design
 ---------------
 
-We lay out the small build one unit at a time. ``make pnr BUILD=small`` runs
-the stock OpenROAD flow on ASAP7 for every unit in the table below, two at a
-time, smallest first, and ``UNIT=brl_key`` picks one unit (``PNR_JOBS=1`` runs
-one at a time). Every run takes ``syn/config.mk`` and ``syn/constraint.sdc``
-unchanged, with the unit as the top module. A unit contains its own RAMs and
-nothing of its neighbours, which it sees only as ports. The large build goes
-through ``make synth BUILD=large`` only.
+Both builds are synthesized and timed whole by ``make synth``, and the small
+build is laid out one unit at a time by ``make pnr BUILD=small``. The large
+build goes through ``make synth BUILD=large`` only.
 
-The whole small build is not placed and routed. A flow run here needs about
-18 GB for 60,000 cells, so the whole build, at the cell count that ``make synth
-BUILD=small`` reports (budget about 190,000), would need about 53 GB (57 GB at
-the budget), where the machine has 23 GB. The whole small build is still
-synthesized and timed by ``make synth BUILD=small``, and its netlist runs the
-gate-level test (``make gates``).
-
-Each unit layout took 70 to 150 minutes here with another beside it. The
-first runs of ``brl_acl_upd`` and ``brl_acl_probe`` were stopped in global
-routing and in placement, because a layout of either takes longer than the
-time it had beside the others.
-
-==================  ======  ==============================================  ===================================
-Run                 Macros  Macro shapes                                    Contents
-==================  ======  ==============================================  ===================================
-``brl_slot_arb``    0                                                       per-bank arbitration, forced bubble
-``brl_key``         1       one 256x256                                     intake, credit counter, result FIFO
-``brl_cmd``         0                                                       command framing and decode, queues,
-                                                                            completion merge, registers
-``brl_alloc``       9       three 2048x39, six 256x32                       page maps, list links and heads,
-                                                                            delete reserve
-``brl_lpm_upd``     0                                                       route engine, host-route engine
-``brl_lpm_pipe``    84      54 2048x39, 24 256x256, four 256x128,           root table, node banks L0 to L15,
-                            two 256x64                                      result bank lanes, host ways
-``brl_acl_upd``     1       one 2048x39                                     ACL engine, stashes, written-bucket
-                                                                            list
-``brl_acl_probe``   48      48 256x256                                      ACL banks of every tuple, hashes,
-                                                                            compares, priority tree
-==================  ======  ==============================================  ===================================
-
-The macro counts are those that ``brl_ram_1rw`` picks for the small build. An
-array of at most 4,096 bits stays in flops and is not counted.
+Macros
+~~~~~~
 
 Each bank is one ``brl_ram_1rw`` and tiles one macro shape, in rows of the
 macro depth and columns of the macro width. From L2 on, the node banks of the
-small build fit a node word (73 bits) in two 39-bit columns, and every node
-bank of the large build (82 bits, because the node pointer is 17 bits wide
-there) needs three. The
-whole builds have 143 macros (small) and 1,548 (large), as counted in the
-netlists of ``make synth``.
+small build fit a node word (73 bits) in two 39-bit columns. Every node bank
+of the large build needs three, because its node word is 82 bits wide (the
+node pointer grows to 17 bits and the result slot pointer to 19). The whole
+builds have 143 macros (small) and 1,548 (large), as counted in the netlists
+of ``make synth``.
 
 ==============================  ================  ================  =================
 Bank                            Small             Large             Shape
@@ -795,8 +850,11 @@ ACL cleanup list                1                 1                 2048x39
 Result FIFO of ``brl_key``      1                 1                 256x256
 ==============================  ================  ================  =================
 
+Synthesis timing
+~~~~~~~~~~~~~~~~
+
 ``make synth`` times the netlist of each build after buffering it. Synthesis
-leaves every net on one driver, and the flow buffers only after global
+leaves each net on one driver, and the flow buffers only after global
 placement, so the timing step runs ``repair_design -pre_placement``, which
 buffers to the slew and capacitance limits of the Liberty with no wires. It
 then reports the worst setup slack at WC on paths to flop data pins, macro
@@ -805,38 +863,85 @@ inputs and outputs, and the recovery and removal slack of the reset tree
 
 A bank of more than 32 macros spans a field of macros about a millimetre
 across once placed (L11 of the large build is 192 macros of 2,048 words).
-Because the timing of ``make synth`` has no wires, every path that ends at the
+Because the timing of ``make synth`` has no wires, a path that ends at the
 macros of such a bank or starts at their outputs must keep at least 500 ps of
 slack there, and a path that does not is registered in the RTL. The rule
 covers the update engines' access words and read data as well as the lookups.
 ``make synth`` prints one line per such bank with its macro count and the
-worst slack into and out of its macros. Only the large build has such banks:
-L4 to L7, L10, L11, the four result lanes and the two host ways. All of them
-keep the margin with the pipeline as it stands, so no register has been added
-around a bank for it. The reset removal slack of ``make synth`` is taken with
-an ideal clock and will change with the skew of a real clock tree, which only
-the units laid out alone have had.
+worst slack into and out of its macros. Only the large build has such banks
+(L4 to L7, L10, L11, the four result lanes and the two host ways), and no
+register has been added around a bank for this rule.
+
+The large-build figures in the README ("Measured results"), where all of these
+banks keep the margin, come from sources before the child address was counted
+in the read cycle. That change puts a masked popcount and a 17-bit add behind
+the macro outputs of L4 to L7, L10 and L11, so the margin out of those banks
+is not shown for the current sources until ``make synth BUILD=large`` is run
+again.
+
+The reset removal slack of ``make synth`` is taken with an ideal clock and
+will change with the skew of a real clock tree, which only the units laid out
+alone have had.
+
+Unit layouts
+~~~~~~~~~~~~
+
+``make pnr BUILD=small`` runs the stock OpenROAD flow on ASAP7 for each unit
+in the table below, two at a time, smallest first. ``UNIT=brl_key`` picks one
+unit, and ``PNR_JOBS=1`` runs one at a time. Each run takes ``syn/config.mk``
+and ``syn/constraint.sdc`` unchanged, with the unit as the top module. A unit
+contains its own RAMs and nothing of its neighbours, which it sees only as
+ports. A unit layout took 70 to 150 minutes here with another beside it.
+
+==================  ======  ==============================================  ===================================
+Run                 Macros  Macro shapes                                    Contents
+==================  ======  ==============================================  ===================================
+``brl_slot_arb``    0                                                       per-bank arbitration, forced bubble
+``brl_key``         1       one 256x256                                     intake, credit counter, result FIFO
+``brl_cmd``         0                                                       command framing and decode, queues,
+                                                                            completion merge, registers
+``brl_alloc``       9       three 2048x39, six 256x32                       page maps, list links and heads,
+                                                                            delete reserve
+``brl_lpm_upd``     0                                                       route engine, host-route engine
+``brl_lpm_pipe``    84      54 2048x39, 24 256x256, four 256x128,           root table, node banks L0 to L15,
+                            two 256x64                                      result bank lanes, host ways
+``brl_acl_upd``     1       one 2048x39                                     ACL engine, stashes, written-bucket
+                                                                            list
+``brl_acl_probe``   48      48 256x256                                      ACL banks of every tuple, hashes,
+                                                                            compares, priority tree
+==================  ======  ==============================================  ===================================
+
+The macro counts are those that ``brl_ram_1rw`` picks for the small build. An
+array of at most 4,096 bits stays in flops and is not counted.
+
+The whole small build is not placed and routed. A flow run here needs about
+18 GB for 60,000 cells, so the whole build, at the cell count that ``make
+synth BUILD=small`` reports (budget about 190,000), would need about 53 GB
+(57 GB at the budget), where the machine has 23 GB. The whole small build is
+still synthesized and timed by ``make synth BUILD=small``, and its netlist
+runs the gate-level test (``make gates``).
+
+Floorplan
+~~~~~~~~~
 
 The floorplan is set by utilization, with 40% of the core for cells and
 macros and a placement density of 0.60. The macro placer keeps a halo of 6 um
-around every macro, so neighbouring macros are 12 um apart. Rows stop 2 um
+around each macro, so neighbouring macros are 12 um apart. Rows stop 2 um
 short of a macro, which leaves 8 um of rows (29 rows, or 148 sites across) in
-every gap. We need these channels because the repair after global placement
+each gap. We need these channels because the repair after global placement
 puts buffers along long wires, and many of them land over macros. Detailed
 placement looks for a site only within 500 sites and 100 rows (27 um) of where
-a cell was put. No macro is wider than 33 um, so with the channels every point
+a cell was put. No macro is wider than 33 um, so with the channels any point
 over a macro is at most 19 um from a row.
 
 With a halo of 2 um the macros touched, and most of the macro area lay beyond
-that reach. ``brl_lpm_pipe`` (84 macros on a die of 0.97 mm) failed detailed
-placement at the default reach and ran for over an hour with the reach lifted.
-With the 6 um halo its placement legalizes at the default reach in about
-3 minutes, with no cell over a macro. Repair inserted 30,926 buffers, and
-9,824 of them and 7,115 other cells are placed in the channels. The table
-compares the two halos after the flow's floorplan step. The die does not
-change, because utilization sets it. Row area between macros counts the row
-sites that have a macro within 30 um on both sides, left and right or above
-and below.
+that reach. With the 6 um halo, the placement of ``brl_lpm_pipe`` (84 macros
+on a die of 0.97 mm) legalizes at the default reach in about 3 minutes, with
+no cell over a macro. Repair inserted 30,926 buffers, and 9,824 of them and
+7,115 other cells are placed in the channels. The table compares the two halos
+after the flow's floorplan step. The die does not change, because utilization
+sets it. Row area between macros counts the row sites that have a macro within
+30 um on both sides, left and right or above and below.
 
 =================  ======  ======  =================  =========  ================  ===========
 Unit               Macros  Die     Macro area beyond             Row area between
@@ -850,102 +955,124 @@ Unit               Macros  Die     Macro area beyond             Row area betwee
 
 These figures come from the flow's floorplan and place steps run alone on
 ``syn/config.mk`` with one or two threads, not from a whole ``make pnr``. The
-halo of 2 um and ``brl_lpm_pipe``'s placement with it were run on earlier
-sources with the same macros. With the 6 um halo the floorplan step took
-16 minutes for ``brl_lpm_pipe`` and 6 minutes for ``brl_alloc``, most of it in
-macro placement, and macro placement took 9 minutes for ``brl_acl_probe``.
+2 um figures of ``brl_lpm_pipe`` come from earlier sources with the same
+macros. With the 6 um halo the floorplan step took 16 minutes for
+``brl_lpm_pipe`` and 6 minutes for ``brl_alloc``, most of it in macro
+placement, and macro placement took 9 minutes for ``brl_acl_probe``.
 
-After placement with the 6 um halo, on the sources before the registers of
-"Lookup pipeline" and "Bank sharing", the worst setup slack of
-``brl_lpm_pipe`` at WC was still negative, with estimated wires and an ideal
-clock. It was -2,117 ps at the host read data port of the route engine
-(``pipe_upd_host_rdata``), which then left the unit without a register, and
--1,231 ps from the level-6 search to the chip enable of a level-7 macro, of
-which about 1.6 ns is the wire between them. Both paths now start at a flop.
-The current sources have not been placed.
-
-The two layouts of ``brl_lpm_pipe`` with the 2 um halo also missed setup.
-With estimated wires after global placement and repair, the worst WC path
-(-2,581 ps) ran from a host-way macro across the die to the host read data
-port, and the worst register to register path (-502 ps) from the level-15
-search to the address of the result lanes. The first run failed in detailed
-placement and the second, with the reach lifted, spent over an hour in its
-site search and was stopped.
-
-Layout buffers count in the cells of a unit. In ``brl_alloc`` the hold repair
-added 909 of them, most at the inputs of its macros, whose clock arrives late
-at BC.
+Ports and constraints
+~~~~~~~~~~~~~~~~~~~~~
 
 ``brl_acl_upd`` and ``brl_acl_probe`` each have 30,000 to 35,000 ports,
 because the bank accesses, the read data and the stash cross between them as
 flat buses. A core sized by their cells has room for fewer than 3,000 pins on
-its edge, so every run gets an empty ring of 80 um around the core and puts
+its edge, so each run gets an empty ring of 80 um around the core and puts
 pins on every track of M4 to M7. The ring costs the other units only area, and
-it adds about 80 um of wire to every port. ``brl_slot_arb`` has only the
-valids and grants as ports, because the access words go from the engines
-straight to the banks.
+it adds about 80 um of wire to each port. ``brl_slot_arb`` has only the valids
+and grants as ports, because the access words go from the engines straight to
+the banks.
 
-Every port has a maximum and a minimum delay against the 400 MHz clock. The
+Each port has a maximum and a minimum delay against the 400 MHz clock. The
 flops on the far side of a port hang off the same chip clock tree as ours, so
-their clock arrives about as late as ours does. We therefore reference the port
-delays to the clock pin of one of the unit's own flops (the first by name,
-macros left out) instead of the clock port. That reference follows the
+their clock arrives about as late as ours does. We therefore reference the
+port delays to the clock pin of one of the unit's own flops (the first by
+name, macros left out) instead of the clock port. That reference follows the
 insertion delay of the tree at each corner, which a fixed delay from the clock
-port cannot do, because the tree is about twice as slow at WC as at BC.
-Before clock-tree synthesis the clock is ideal and the reference adds nothing.
-Note that the flops of one unit do not all see the same clock, so a port
-budget can be off by the skew between the reference flop and the flop behind
-the port. The README lists the size of this in ``brl_key`` as a known issue.
+port cannot do, because the tree is about twice as slow at WC as at BC. Before
+clock-tree synthesis the clock is ideal and the reference adds nothing. Note
+that the flops of one unit do not all see the same clock, so a port budget can
+be off by the skew between the reference flop and the flop behind the port.
+The README lists the size of this in ``brl_key`` as a known issue.
 
-======================  ========  ==============================================
-Constraint              Value     Reason
-======================  ========  ==============================================
-Clock period            2,500 ps  400 MHz
-Input delay, maximum    1,000 ps  the block's budget at its ports
-Input delay, minimum    40 ps     clock-to-output of a platform flop at BC
-Output delay, maximum   1,000 ps  the block's budget at its ports
+======================  ===========  ==============================================
+Constraint              Value        Reason
+======================  ===========  ==============================================
+Clock period            2,500 ps     400 MHz
+Input delay, maximum    1,000 ps     the block's budget at its ports
+Input delay, minimum    40 ps        clock-to-output of a platform flop at BC
+Output delay, maximum   1,000 ps     the block's budget at its ports
 Output delay, minimum   0 ps
-Setup uncertainty       50 ps     jitter and on-chip variation
-Hold uncertainty        20 ps     on-chip variation only
-Hold repair margin      20 ps     routed BC hold can end below the repair's view
-======================  ========  ==============================================
+Setup uncertainty       50 ps        jitter and on-chip variation
+Hold uncertainty        20 ps        on-chip variation only
+Hold repair margin      20 ps        routed BC hold can end below the repair's view
+Block ``rst_n``         false path   reaches only the reset synchronizer, which
+                                     times its own release
+======================  ===========  ==============================================
 
 A hold check launches and captures on the same clock edge, so jitter does not
 apply to it, and once the clock is propagated the skew of the tree is in the
 timing. The 20 ps of hold uncertainty covers on-chip variation, because the
-platform has no derate tables. Note that a hold uncertainty of 50 ps makes
-every enabled flop fail hold through its own feedback mux (clock-to-output
-plus one gate is about 50 ps at BC), which is why ``brl_cmd`` ran out of hold
-buffers with it.
+platform has no derate tables. Note that a hold uncertainty of 50 ps makes each
+enabled flop fail hold through its own feedback mux (clock-to-output plus one
+gate is about 50 ps at BC), which is why ``brl_cmd`` ran out of hold buffers
+with it. A unit laid out alone takes its ``rst_n`` from a flop of the
+synchronizer, and the recovery and removal checks of its flops then stay in.
 
-The slow corner (WC) sets the setup figures and both corners are checked for
+The slow corner (WC) sets the setup figures, and both corners are checked for
 hold. A unit laid out alone meets these budgets on its own, which does not
-show that two neighbours meet one clock together, so paths between units are
-covered by the timing of the whole small build in ``make synth``.
+show that two neighbours meet one clock together. Paths between units are
+therefore covered by the timing of the whole small build in ``make synth``.
+
+Sign-off
+~~~~~~~~
 
 A unit passes when every net is routed, the router reports no DRC violation
 and no setup or hold slack is negative at either corner. ``syn/signoff.sh``
 prints one line per unit from the flow's reports (cells, macros, area, worst
 setup and hold slack at WC and BC, DRC count) and fails a unit with a missing
 report or figure. The slack figures come from the extracted wires of the
-routed design (``6_final.spef``).
+routed design (``6_final.spef``). The results are in the README under
+"Measured results".
+
+Layout buffers count in the cells of a unit. In ``brl_alloc`` the hold repair
+added 909 of them, most at the inputs of its macros, whose clock arrives late
+at BC.
+
+Layout misses of the route pipe
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The registers on the bank addresses and on the route banks' read data (see
+"Lookup pipeline" and "Bank sharing") come from the layouts of
+``brl_lpm_pipe`` on earlier sources, in which the search drove the next
+address in the same cycle and the host read data left the unit without a
+register. Both of its ``make pnr`` runs took the 2 um halo. With estimated
+wires after global placement and repair, the worst WC path ran from a
+host-way macro across the die to the host read data port (its slack is in the
+README's layout table). The worst register-to-register path missed by 502 ps
+from the level-15 search to the address of the result lanes, and paths from
+level 5 into level 6 and from level 10 into level 11 missed by 403 ps and
+238 ps. The first run failed in detailed placement, and the second, with the
+reach lifted, spent over an hour in its site search and was stopped.
+
+A placement with the 6 um halo on the same sources (the flow's floorplan and
+place steps alone) was still negative at WC, with estimated wires and an
+ideal clock. It missed by 2,117 ps at the host read data port of the route
+engine (``pipe_upd_host_rdata``), and by 1,231 ps from the level-6 search to
+the chip enable of a level-7 macro, of which about 1.6 ns is the wire between
+them. In the current RTL both paths start at a flop, and that RTL has not been
+placed.
+
+The first runs of ``brl_acl_upd`` and ``brl_acl_probe`` were stopped in global
+routing and in placement, because a layout of either takes longer than the
+time it had beside the others. The README gives the best figures of their
+runs.
 
 Test plan
 ---------
 
 ``make coverage`` runs the CI unit and top-level tests of the small build with
 Verilator line and branch coverage and the cover properties of the bound
-checkers, then merges the data of every test. It passes when at least 90% of
+checkers, then merges the data of all tests. It passes when at least 90% of
 the lines and 90% of the branches of the RTL (the files in ``rtl/``) are hit,
-and every cover point below is hit at least once. A test that fails or writes
-no coverage data fails the target too. Every exclusion from the line and branch
+and each cover point below is hit at least once. A test that fails or writes
+no coverage data fails the target too. Each exclusion from the line and branch
 figures is listed in ``dv/coverage_waivers.txt`` with its reason, and we
 exclude only code that no legal input can reach (the default arm of a case
-that already lists every state, for example) or that never runs in simulation.
-A waiver gives a piece of the excluded source line, or a function header to
-exclude the whole function. The constant functions that build the hash
-matrices and pick the macro shapes are excluded this way, because they run
-only at elaboration.
+that already lists all states, for example) or that does not run in
+simulation. A waiver gives a piece of the excluded source line, or a function
+header to exclude the whole function. The constant functions that build the
+hash matrices and pick the macro shapes are excluded this way, because they
+run only at elaboration.
 
 CI does not build the small tests twice. ``make test-builds
 COVERAGE_BUILD=small`` compiles the small build's tests with the coverage
@@ -957,13 +1084,12 @@ and that run keeps its data apart (``logs/seed17/``), so the figures come from
 seed 11 alone.
 
 The cover points are the named ``cover property`` statements of the checkers
-in ``dv/sva``. The script prints every one of them with its hit count. A cover
-point missing from the table below, a row without its cover property and an
-unnamed cover property each fail the target. A command cover point is hit
-when a completion of that opcode and status is transferred. The interface
-specification rules some pairs out (a delete or a commit never returns table
-full, an add never returns not found, and only adds return duplicate), and
-those pairs have no cover point.
+in ``dv/sva``. The script prints each of them with its hit count. A cover point
+missing from the table below, a row without its cover property and an unnamed
+cover property each fail the target. A command cover point is hit when a
+completion of that opcode and status is transferred. The pairs of opcode and
+status that the interface specification rules out ("Commands") have no cover
+point.
 
 =====================================  =====================  ==============================================
 Cover point                            Checker                Hit when
@@ -1030,24 +1156,8 @@ Cover point                            Checker                Hit when
                                                               while that rule is live in its version
 =====================================  =====================  ==============================================
 
-The long tests of ``make perf`` compare only every 64th result with the
-reference model while updates stream, and every result of their probe passes.
-``route_flap`` and ``rotated_fill`` compare every result, and ``+SAMPLE=n``
-sets another period. The scoreboard still checks the tag, order and latency of
-every result, and every checker property runs in full in every test. The
-summary line of a test gives the number of results compared with the model and,
-where sampling left some out, how many. In ``make test`` every result is
-compared.
-
-The model answers an ACL lookup by a scan over every rule of the version, in
-order of priority and then tuple, so the first match wins. To keep that scan
-cheap at 16K rules, the model masks the lookup once per tuple and keeps a 64-bit
-fold of each rule's masked key, so a rule costs one word compare unless its fold
-agrees, and only then is the whole key compared.
-
-The model accepts a table full from a route add while the free words of a bank
-could all lie in runs shorter than the array. That bound is weak for arrays of
-two or more granules, and the model checks only the first 200 such answers.
+Checkers and reference model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The checkers' ownership and bank-copy properties use associative arrays, so
 they run in simulation only. The reset checks of the checkers and of the
@@ -1055,67 +1165,91 @@ testbench start at the second rising edge of a reset, because in simulation a
 reset that is already low at time 0 reaches the flops behind the reset
 synchronizer only at the first rising edge.
 
+The model answers an ACL lookup by a scan over all rules of the version, in
+order of priority and then tuple, and the first match wins. To keep that scan
+cheap at 16K rules, the model masks the lookup once per tuple and keeps a
+64-bit fold of each rule's masked key. A rule then costs one word compare
+unless its fold agrees, and only then is the whole key compared.
+
+The model accepts a table full from a route add while the free words of a
+bank could all lie in runs shorter than the array. That bound is weak for
+arrays of two or more granules, and the model checks only the first 200 such
+answers.
+
+In ``make test`` each result is compared with the model. The long tests of
+``make perf`` compare only every 64th result while updates stream, and every
+result of their probe passes. ``route_flap`` and ``rotated_fill`` compare all
+results, and ``+SAMPLE=n`` sets another period. The scoreboard still checks the
+tag, order and latency of each result, and all checker properties run in full
+in every test. The summary line of a test gives the number of results compared
+with the model and, where sampling left some out, how many.
+
 ``unit_lpm_upd`` crowds 40 host routes into four buckets per way (32 slots) to
-force cuckoo moves. At seeds 17, 23 and 26 of seeds 1 to 30 such a set made no
-move, because the search missed the few adds that needed one near the end. The
-bench therefore draws the set again, up to four times, until an add makes a
-move.
+force cuckoo moves. In ``make test`` at seeds 1 to 30, such a set made no move
+at seeds 17, 23 and 26, because the search missed the few adds that needed one
+near the end. The bench therefore draws the set again, up to four times, until
+an add makes a move.
 
-SRAM macro grid
-~~~~~~~~~~~~~~~
+Testbench sampling and builds
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Synthesis maps every RAM of more than 4,096 bits to a grid of SRAM macros,
-while the other simulations use a plain array. ``make test-macros`` compiles
-the small build's testbench with ``BRL_SYNTH_MACROS`` and the macro models of
-``dv/macros`` in ``build/small-macros``, so that the tile multiplexers and
-macro shapes that synthesis builds carry real traffic. It runs every route,
-ACL, race, reset and hazard test, with ``latency_throughput``,
-``cpl_backlog``, ``reg_reads_busy`` and ``cmd_long_packets``.
+The drivers take a beat at the rising edge and drive the next one at the
+falling edge, and the scoreboard samples the ports at the same rising edge.
+The simulator can run these blocks in any order within the edge, so a test
+never compares a count that the scoreboard keeps with one that a driver keeps
+at the edge where both move. The command driver numbers each packet itself
+when it takes the last beat, and its send task returns that number, or 0 for a
+packet that a reset cut. The numbering is the scoreboard's (the first command
+is 1, and a reset does not restart it). The testbench compares the two counts
+at each falling edge, where both have settled, and fails the test at the first
+difference. The lookup driver counts accepted requests in the same way. A test
+waits for its commands by comparing the scoreboard's completed sequence
+number with the number that the driver returned, which can make the wait one
+clock late but never early.
 
-We picked the tests that make the most macro accesses per second of
-simulation. These make over 300,000 per CPU second at seed 11, where the other
-12 CI tests of that time (mostly register and port tests) make under 150,000.
-The accesses were counted in one run of the 41 CI tests of that time on the
-grid, with a counter bound to ``brl_ram_1rw`` for that run only, and all 41
-passed there. The hazard tests came later and were not counted. They run on
-the grid because they give the update engines a read and a write of one bank
-in consecutive clocks.
-
-The compile is most of the cost. In ``make test-builds JOBS=4`` the grid
-compile took 504 s beside 510 s (small) and 539 s (large), each at two jobs on
-a machine busy with other work, and its tests took 104 s (52 CPU seconds).
+``make test`` keeps a build while its inputs are unchanged, and a new seed
+costs no compile. Beside each build the script writes a stamp, which is a hash
+of the Verilator command line with its defines, the C++ optimization levels,
+the Verilator and compiler versions, and the content of each file that the
+compile read. That file list is the one Verilator writes into
+``V<top>__verFiles.dat``, and it contains the ``.f`` lists and all included
+files. The next call computes the stamp again and runs the old binary only when
+both agree. A failed build is not kept. When a source file changes while
+Verilator runs, no stamp is written, because the binary may hold either version
+of the file, and the next call builds again. ``REBUILD=1`` forces a fresh
+build.
 
 Updates meeting lookups
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The ``race_*`` tests offer a lookup every clock, and each one looks up only the
-few entries that its commands change, so every command meets lookups of its
-own entries at every pipeline stage. The model alone accepts, for each result,
-any table between the lookup's first and last command in flight, so a result
-that flips back to the old table after an earlier one showed the new table
-would pass. The scoreboard's order check catches that, and it is on in every
-test (``+NO_ORDER_CHECK`` turns it off). Because each command takes effect at one
-clock, a result must fit a table at least as new as the one the result before
-it fitted, for the route fields and the ACL fields separately. The check
+The ``race_*`` tests offer a lookup in every clock, and each one looks up only
+the few entries that its commands change. Each command therefore meets lookups
+of its entries at every pipeline stage. The model alone accepts, for each
+result, any table between the lookup's first and last command in flight, so a
+result that flips back to the old table after an earlier one showed the new
+table would pass. The scoreboard's order check catches that, and it is on in
+all tests (``+NO_ORDER_CHECK`` turns it off). Because each command takes effect
+at one clock, a result must fit a table at least as new as the one the result
+before it fitted, for the route fields and the ACL fields separately. The check
 assigns each result the oldest table it fits, which never rejects a legal
 sequence.
 
-Some of them aim keys at chosen buckets. The host and ACL bucket hashes are
-affine over GF(2), so the test solves for the key bits that take a random key
-to the bucket pair it wants, calling ``host_hash`` and ``acl_hash`` of
-``brl_pkg``. This steers the stimulus only, and expected values still come from
-the model. Keys spread over two buckets of each way have 16 host slots, or 8
-ACL slots and the 4-entry stash, so a few more keys than that force moves, fill
-the stash and end in table full. The interface specification promises no table
-full at or below the rated capacity, which keys aimed this way can always
-break, so these tests allow it.
+Some race tests aim keys at chosen buckets. Because the host and ACL bucket
+hashes are affine over GF(2), the test solves for the key bits that take a
+random key to the bucket pair it wants, calling ``host_hash`` and ``acl_hash``
+of ``brl_pkg``. This steers the stimulus only, and expected values still come
+from the model. Keys spread over two buckets of each way have 16 host slots, or
+8 ACL slots and the 4-entry stash, so a few more keys than that force moves,
+fill the stash and end in table full. The interface specification promises no
+table full at or below the rated capacity for keys that hash like random keys,
+and keys aimed this way can break that at any load, so these tests allow it.
 
-Two buckets per way cannot give a long chain, because the search never returns
-to a bucket that is already on its path in that way, nor to the other home
-bucket, so a path over them ends after two moves. To reach the bound of 8,
-``race_acl_chain`` and ``race_reset_mid`` aim rules at a line of buckets that
-alternate between the ways. Every bucket of the line but the last holds two
-rules whose other bucket is the next one along, so a search from the first
+Two buckets per way cannot give a long chain, because the search does not
+return to a bucket that is already on its path in that way, nor to the other
+home bucket, so a path over them ends after two moves. To reach the bound of
+8, ``race_acl_chain`` and ``race_reset_mid`` aim rules at a line of buckets
+that alternate between the ways. Each bucket of the line but the last holds
+two rules whose other bucket is the next one along, so a search from the first
 bucket can only walk the whole line, and the last bucket has room. The test
 fills the last bucket with four blockers before it adds the line from the far
 end back, so that each rule lands in the nearer of its buckets (an add takes
@@ -1127,10 +1261,10 @@ random. Each line takes two chains before its end is full.
 Test                       Race
 =========================  ==================================================================
 ``race_route_flap``        One prefix added, deleted and added again back to back, with
-                           duplicate adds and repeated deletes among them: a /32 under a /24
-                           that comes and goes, a /16 whose delete collapses two levels, an
-                           IPv6 /64, the /0, and a VRF whose /0 and only /8 meet at its root
-                           entry.
+                           duplicate adds and repeated deletes among them. The prefixes are a
+                           /32 under a /24 that comes and goes, a /16 whose delete collapses
+                           two levels, an IPv6 /64, the /0, and a VRF whose /0 and only /8
+                           meet at its root entry.
 ``race_route_collapse``    Deep IPv4 and IPv6 chains deleted and the same shapes added at once
                            in another VRF, so that freed arrays are taken again when their
                            quarantine ends, and a child array that shrinks and grows under
@@ -1140,15 +1274,16 @@ Test                       Race
                            outnumbers its VRF and family pairs), then deletes that each free a
                            level-0 word with an add right behind that needs one and must
                            succeed. The add's own walk outlasts the quarantine, so its
-                           allocation never has to wait (``cov_alloc_waits_quarantine`` is not
-                           hit by this test).
+                           allocation does not have to wait (``cov_alloc_waits_quarantine`` is
+                           not hit by this test).
 ``race_host_trie``         A /64 and a /128 of one address added and deleted in all six
                            orders, alone, under a /0 and under a /48, and a host route that an
                            IPv4 lookup normalizes to.
 ``race_host_moves``        22 host routes aimed at 16 slots, so that adds move routes or are
-                           refused, with the /64 above them added and deleted now and then.
+                           refused, with the /64 above them added and deleted from time to
+                           time.
 ``race_acl_stash``         Rules aimed at 8 slots and the stash of an IPv4 tuple and then an
-                           IPv6 tuple. A commit behind every displacing add, stash rules staged
+                           IPv6 tuple. A commit behind each displacing add, stash rules staged
                            for delete while an add finds no room, freed stash entries taken
                            again, rules staged for delete that later adds move, a replace,
                            and the emptied tuple taking a new mask.
@@ -1156,7 +1291,7 @@ Test                       Race
                            four staged steps on one key, commits with nothing staged and back
                            to back, and a tuple emptied and given a new mask.
 ``race_acl_swap``          One key with a low rule that stays and a high rule that moves to
-                           another tuple at every commit, in batches of filler changes that
+                           another tuple at each commit, in batches of filler changes that
                            make cleanup run long. A lookup that sees neither high rule returns
                            the low one, which neither version gives.
 ``race_acl_tie``           Equal priorities (0) in tuple 0, a low tuple, a high tuple and the
@@ -1174,85 +1309,88 @@ Test                       Race
                            register ports are driven in the first clock, and the table is
                            built again and checked.
 ``race_default_action``    40 ``CONTROL`` writes of a new default action while lookups that
-                           miss every rule stream. A result that left before the write's first
+                           miss all rules stream. A result that left before the write's first
                            channel was taken must carry the old action, a lookup requested
                            after its response the new one, and a lookup in flight across it
                            either.
-``race_acl_sweep``         A batch of more than 2,048 stage writes over every tuple of the
+``race_acl_sweep``         A batch of more than 2,048 stage writes over all tuples of the
                            small build (8), so that cleanup sweeps them, with live, deleted
                            and replaced rules looked up during the sweep.
 ``race_acl_chain``         Lines of 1 to 8 links in tuples 0 to 7 and adds aimed at each
                            line's home pair, so that the first two adds from either home
-                           bucket move every rule of the line, later ones reach the stash, and
+                           bucket move all rules of the line, later ones reach the stash, and
                            then table full follows.
 =========================  ==================================================================
 
-The route tests end by comparing the route counters and ``FREE_WORDS`` with the
-model's live arrays, and the ACL tests by comparing ``ACL_V0`` and ``ACL_V1``.
-Coverage runs of seed 11 on the small build (``make test COVERAGE=1``) give
-these hits:
+The route tests end by comparing the route counters and ``FREE_WORDS`` with
+the model's live arrays, and the ACL tests by comparing ``ACL_V0`` and
+``ACL_V1``. Coverage runs of seed 11 on the small build (``make test
+COVERAGE=1``) give these hits:
 
-* ``race_host_moves`` hit ``cov_host_cuckoo_move`` 26 times.
-* ``race_acl_stash`` hit ``cov_insert_stash`` 16 times and ``cov_stash_match``
-  1,624 times.
-* ``race_acl_tie`` hit ``cov_tuple_tie`` 3,184 times.
-* ``race_acl_chain`` hit ``cov_insert_displace_8`` 4 times and
-  ``cov_insert_stash`` 32 times.
-* ``race_reset_mid`` hit ``cov_insert_displace_8`` 3 times.
-* ``race_acl_sweep`` hit ``cov_cleanup_sweep`` once.
+===========================  ===================================  =====
+Test                         Cover point                          Hits
+===========================  ===================================  =====
+``race_host_moves``          ``cov_host_cuckoo_move``             26
+``race_acl_stash``           ``cov_insert_stash``                 16
+``race_acl_stash``           ``cov_stash_match``                  1,624
+``race_acl_tie``             ``cov_tuple_tie``                    3,184
+``race_acl_chain``           ``cov_insert_displace_8``            4
+``race_acl_chain``           ``cov_insert_stash``                 32
+``race_reset_mid``           ``cov_insert_displace_8``            3
+``race_acl_sweep``           ``cov_cleanup_sweep``                1
+===========================  ===================================  =====
 
 No race test hits ``cov_commit_during_displacement``, because
-``race_acl_chain`` sends each commit only after the add has completed.
+``race_acl_chain`` sends each commit only after the add has completed. The
+ports do not show whether a reset of ``race_reset_mid`` cut its route add in
+the walk or in the writes.
 
-The ports do not show whether a reset of ``race_reset_mid`` cut its route add
-in the walk or in the writes.
-
-The chain length of an add is not visible at the ports, so ``race_acl_chain``
-reads it from command clocks, from the last beat of the stage add to its
-completion, with a lookup offered in every clock. In ``make test BUILD=small
-SEED=11`` the first aimed add into each line took 187, 283, 379, 475, 571,
-667, 763 and 859 clocks for lines of 1 to 8 links, so every link adds 96
-clocks and the 8-link line gave a chain of 8 moves. The longest aimed add of
-each line took 346 to 1,242 clocks, 128 more per link. A plain add into a
-bucket with room took 47 clocks. The large build gave the same figures. Every
-line held 8 of its 10 aimed adds, which is two chains from each home bucket
-and the 4-entry stash, and answered table full to the rest.
+Because the chain length of an add is not visible at the ports,
+``race_acl_chain`` reads it from command clocks, from the last beat of the
+stage add to its completion, with a lookup offered in every clock. In ``make
+test BUILD=small SEED=11`` the first aimed add into each line took 187, 283,
+379, 475, 571, 667, 763 and 859 clocks for lines of 1 to 8 links. Each link
+adds 96 clocks, and the 8-link line gave a chain of 8 moves. The longest aimed
+add of each line took 346 to 1,242 clocks, 128 more per link. A plain add into
+a bucket with room took 47 clocks. The large build gave the same figures. Each
+line held 8 of its 10 aimed adds, which is two chains from each home bucket and
+the 4-entry stash, and answered table full to the rest.
 
 In the same run ``race_acl_sweep`` staged 2,149 writes over 8 tuples, and
 ``STATUS`` bit 4 stayed set for about 72,800 clocks after the commit. The same
-batch in ``make test BUILD=large SEED=11``, where each tuple has four times the
-buckets, kept it set for about 269,600 clocks. The cleanup time follows the
-bucket count of the touched tuples and not the number of writes, which is what
-a sweep gives. The batch of 47 stage deletes behind it, cleaned from the list,
+batch in ``make test BUILD=large SEED=11``, where each tuple has four times
+the buckets, kept it set for about 269,600 clocks. The cleanup time follows
+the bucket count of the touched tuples and not the number of writes, as a
+sweep should. The batch of 47 stage deletes behind it, cleaned from the list,
 took about 3,000 clocks in both builds.
 
 ``race_default_action`` saw 572 of 673 results (small build) and 574 of 675
-(large build) in flight across a ``CONTROL`` write. The specification allows
-either action for those, so it gives no order between two results in flight
-across the same write. The test counts results that show an older action than
-the result before them, without failing on them, and neither run found one.
-
-The scoreboard keeps the action of every ``CONTROL`` write from the clock the
-test starts it, and accepts on an ACL miss any action held between the
-lookup's request and its result. Under result backpressure a lookup can be in
-flight across several writes.
+(large build) in flight across a ``CONTROL`` write. The interface
+specification allows either action for those and gives no order between two
+results in flight across the same write. The test counts results that show an
+older action than the result before them, without failing on them, and
+neither run found one. The scoreboard keeps the action of each ``CONTROL``
+write from the clock the test starts it, and accepts on an ACL miss any
+action held between the lookup's request and its result. Under result
+backpressure a lookup can be in flight across several writes.
 
 Reads followed by writes in one bank
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A macro drives its read data on every enabled clock, writes included, and on a
+A macro drives its read data on each enabled clock, writes included, and on a
 write it shows the old word of the written address. An engine that reads a
 word, writes the same bank in the next clock and only then takes the word it
 read gets the wrong word on silicon. The ``race_*`` tests seldom let an engine
-do that, because their lookups read exactly the banks that the commands change,
-so an engine rarely finds two free clocks in a row in one bank.
+do that. Their lookups read the very banks that the commands change, so an
+engine rarely finds two free clocks in a row in one bank.
 
 The ``hazard_*`` tests mix the lookups of the changed entries with as many
-lookups that read no node, result or host bank: IPv4 lookups in a VRF without
-routes, and in the small build also lookups of out-of-range VRFs, which read no
-bank at all. In some phases they also hold the result port off, so that intake
-idles for runs of clocks and the ACL banks come free as well. A lookup is
-offered in every clock throughout, and the scoreboard checks every result.
+lookups that read no node, result or host bank. These are IPv4 lookups in a
+VRF without routes, and in the small build also lookups of out-of-range VRFs,
+which read no bank at all. In some phases the tests also hold the result port
+off, so that intake idles for runs of clocks and the ACL banks come free as
+well. A lookup is offered in every clock throughout, and the scoreboard checks
+each result.
 
 =====================  ======================================================================
 Test                   Engine work
@@ -1261,7 +1399,7 @@ Test                   Engine work
                        to /20) and a child array of 16 words (/24s), and a /28 and a /32
                        under four of the /24s. The routes are added in random order and then
                        added and deleted at random 1,200 times, with half of the deletes
-                       followed at once by an add of the same prefix, so every command copies
+                       followed at once by an add of the same prefix, so each command copies
                        an array of up to 30 slots or 16 words. Two VRFs are then emptied,
                        which collapses their nodes up to the root, and half of one is added
                        back.
@@ -1271,7 +1409,7 @@ Test                   Engine work
                        its home buckets full and must move routes to reach the free slot. Two
                        routes of those home buckets are deleted right behind it (the add may
                        just have moved them), and two adds fill the buckets again. The /64 is
-                       deleted and added now and then.
+                       deleted and added from time to time.
 ``hazard_acl_moves``   24 rules aimed at two buckets of each way (8 slots and the 4-entry
                        stash), in an IPv4 tuple and then an IPv6 tuple, in 200 rounds of the
                        same shape as the host test, with a commit after each step because a
@@ -1281,25 +1419,26 @@ Test                   Engine work
                        commit, give cleanup long lists of buckets to read and write back.
 =====================  ======================================================================
 
-Every test ends with a lookup of each of its routes or rules against the model.
+Each test ends with a lookup of each of its routes or rules against the model.
 The route tests then compare ``FREE_WORDS`` with the model's live arrays,
-delete every route, and expect each bank to read its depth in ``FREE_WORDS``
+delete all routes, and expect each bank to read its depth in ``FREE_WORDS``
 and 32 in ``LARGEST_CLASS``, which also checks the allocator's own RAMs. The
 ACL test compares ``ACL_V0`` and ``ACL_V1``.
 
-The bank ports are inside the block, so the tests cannot show that an engine
-took two clocks in a row in one bank. As a measure of the chance it had, each
-test prints the clocks in which intake took no lookup, nor in the clock before,
-while a command was in flight. Moves can be shown, though. When a host round
-starts with all 16 slots held, the only free slot at its add lies outside the
-add's home buckets, so an add that answers ok has moved at least one route, and
-the test prints how many did. In the ACL test the free slot is outside the home
-buckets or in the stash, so such an add has moved a rule or used the stash.
+The tests cannot show that an engine took two clocks in a row in one bank,
+because the bank ports are inside the block. As a measure of the chance it had,
+each test prints the clocks in which intake took no lookup, nor in the clock
+before, while a command was in flight. Moves can be shown, though. When a host
+round starts with all 16 slots held, the only free slot at its add lies outside
+the add's home buckets, so an add that answers ok has moved at least one route,
+and the test prints how many did. In the ACL test the free slot is outside the
+home buckets or in the stash, so such an add has moved a rule or used the
+stash.
 
 All three tests passed in ``make test BUILD=small SEED=11 EXTRA_SEEDS=17`` and
 in the same run of the large build. Idle pairs counts the clocks described
-above, and the last column counts the adds that had to move an entry (host), or
-move one or use the stash (ACL), and answered ok.
+above, and the last column counts the adds that had to move an entry (host),
+or move one or use the stash (ACL), and answered ok.
 
 =====================  =====  ====  ========  ==========  =====================
 Test                   Build  Seed  Commands  Idle pairs  Adds that moved
@@ -1318,50 +1457,45 @@ Test                   Build  Seed  Commands  Idle pairs  Adds that moved
 ``hazard_acl_moves``   large  17    4,701     6,880       163 of 200, 160 of 199
 =====================  =====  ====  ========  ==========  =====================
 
-Each test took at most 12 s of wall time. The figures in the table come from
-the behavioural RAM model before it returned the old word on a write. Every
-top-level test of ``make test`` also passed at seed 11 on both builds with a
-RAM model that shows the inverted old word on every write, so in these tests
-no engine took a word from the read data in the clock after it wrote the same
-bank. With the wrapper that returns the old word on every enabled access, all
-three pass at seed 11 on both builds and on the macro grid (``make
-test-builds``).
+Each test took at most 12 s of wall time. The figures in the table were taken
+with a behavioural RAM model that did not yet return the old word on a write.
+Every top-level test of ``make test`` also passed at seed 11 on both builds
+with a RAM model that shows the inverted old word on each write, so in these
+tests no engine took a word from the read data in the clock after it wrote
+the same bank. With the wrapper that returns the old word on any enabled
+access, all three pass at seed 11 on both builds and on the macro grid
+(``make test-builds``).
 
-Late reads planted on copies of the engines are described in the mutant
-notes, under "Late read data probe". The two that take the word a write
+Late reads planted on copies of the engines are described in the Mutants
+document under "Late read data probe". The two that take the word a write
 returns in a result copy are caught by ``hazard_route_copy`` and by no other
-top-level test, but that test catches them as well on a RAM model that keeps
-read data across writes. So no test is yet shown to depend on the word a
-write returns.
+top-level test, but that test also catches them on a RAM model that keeps
+read data across writes. No test is therefore yet shown to depend on the word
+a write returns.
 
-Testbench sampling and builds
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+SRAM macro grid
+~~~~~~~~~~~~~~~
 
-The drivers take a beat at the rising edge and drive the next one at the
-falling edge, and the scoreboard samples the ports at the same rising edge.
-The simulator can run these blocks in any order within the edge, so a test
-never compares a count that the scoreboard keeps with one that a driver keeps
-at the edge where both move. The command driver numbers each packet itself
-when it takes the last beat, and its send task returns that number, or 0 for a
-packet that a reset cut. The numbering is the scoreboard's own (the first
-command is 1, and a reset does not restart it). The testbench compares the two
-counts at every falling edge, where both have settled, and fails the test at
-the first difference. The lookup driver counts accepted requests in the same
-way. A test waits for its commands by comparing the scoreboard's completed
-sequence number with the number that the driver returned, which can make the
-wait one clock late but never early.
+Synthesis maps each RAM of more than 4,096 bits to a grid of SRAM macros,
+while the other simulations use a plain array. ``make test-macros`` compiles
+the small build's testbench with ``BRL_SYNTH_MACROS`` and the macro models of
+``dv/macros`` in ``build/small-macros``, so that the tile multiplexers and
+macro shapes that synthesis builds carry real traffic. It runs all route,
+ACL, race, reset and hazard tests, with ``latency_throughput``,
+``cpl_backlog``, ``reg_reads_busy`` and ``cmd_long_packets``.
 
-``make test`` keeps a build while its inputs are unchanged, so a new seed
-costs no compile. Beside each build the script writes a stamp, which is a hash
-of the Verilator command line with its defines, the C++ optimization levels,
-the Verilator and compiler versions, and the content of every file that the
-compile read. That file list is the one Verilator writes into
-``V<top>__verFiles.dat``, and it contains the ``.f`` lists and every included
-file. The next call computes the stamp again and runs the old binary only when
-both agree. A failed build is never kept. When a source file changes while
-Verilator runs, no stamp is written, because the binary may hold either version
-of the file, and the next call builds again. ``REBUILD=1`` forces a fresh
-build.
+We picked the tests that make the most macro accesses per second of
+simulation. At seed 11 these make over 300,000 per CPU second, where the other
+12 CI tests of that time (mostly register and port tests) made under 150,000.
+The accesses were counted in one run of the 41 CI tests of that time on the
+grid, with a counter bound to ``brl_ram_1rw`` for that run only, and all 41
+passed there. The hazard tests were added later and were not counted. They
+run on the grid because they give the update engines a read and a write of
+one bank in consecutive clocks.
+
+The compile is most of the cost. In ``make test-builds JOBS=4`` the grid
+compile took 504 s beside 510 s (small) and 539 s (large), each at two jobs
+on a machine busy with other work, and its tests took 104 s (52 CPU seconds).
 
 Formal proofs
 -------------
@@ -1369,25 +1503,7 @@ Formal proofs
 A harness drives the unit's inputs freely, under only the assumptions given
 below, and states its property as immediate assertions, because Yosys takes no
 implications or sequences in a proof. The same property is written as
-concurrent SVA in a bound checker, so every simulation checks it as well.
-
-The ordering proofs follow one marked item. The solver may set bit 0 of the
-tag of any one lookup or command, and the harness counts the items that must
-leave before it. The proof shows that the marked item leaves exactly once, and
-exactly when that count reaches zero, which rules out a lost, duplicated or
-reordered item at every position. The k-induction proofs carry helper
-assertions that tie the harness counts to the unit's queues (for example, the
-mark is in exactly one of the intake register, the pipe stand-in, a head flop,
-the pair being read, a RAM pair or the lone entry of ``brl_key_fifo``). These
-helpers name internal signals and must follow a change to those queues.
-
-The proofs of the ACL moves and of the free lists use the formal build of
-``brl_pkg`` (``BRL_BUILD_FORMAL``). It has four tuples of two buckets per way,
-two trie levels, pages of four granules, arrays of up to three node words or
-three result slots, and node and result banks of two pages each. Two levels
-give a lookup latency of 10 clocks and a quarantine (``QUARANTINE_CLOCKS``) of
-11 clocks, so a freed array comes back within a few dozen clocks. The other
-proofs use the small build.
+concurrent SVA in a bound checker, so each simulation checks it as well.
 
 =====================  ====================================================  ==================  ==============================
 Proof                  Property                                              Engine              Depth
@@ -1409,38 +1525,57 @@ Proof                  Property                                              Eng
                        array crosses a page                                                      clocks from the warm-up
 =====================  ====================================================  ==================  ==============================
 
+The ordering proofs follow one marked item. The solver may set bit 0 of the tag
+of any one lookup or command, and the harness counts the items that must leave
+before it. The proof shows that the marked item leaves exactly once, at the
+clock that count reaches zero, which rules out a lost, duplicated or reordered
+item at any position. The k-induction proofs carry helper assertions that tie
+the harness counts to the unit's queues. For example, the mark is in one of the
+intake register, the pipe stand-in, a head flop, the pair being read, a RAM
+pair or the lone entry of ``brl_key_fifo``, and in no other. These helpers name
+internal signals and must follow a change to those queues.
+
 The ``brl_key`` harness replaces ``brl_lpm_pipe`` by a stand-in that returns
 lookups in order after any number of clocks, which includes the fixed depth of
 the real pipe. The ``brl_cmd`` harness answers each engine's commands in the
 order it took them, after any number of clocks and with any status. The
 ``brl_slot_arb`` harness takes the bank use of the pipe from the stage plan of
 ``brl_pkg``, where a lookup may leave any bank idle, and assumes that a walk
-never reads a bank at which the route engine itself waits. The bound 33 + s is
-a bubble period, plus s clocks for the bubble to reach the bank, plus one for
-the bubble register.
+does not read a bank at which the route engine itself waits. The bound 33 + s
+is a bubble period, plus s clocks for the bubble to reach the bank, plus one
+for the bubble register.
 
-``make formal`` runs every task of the SymbiYosys harnesses in ``dv/formal`` as
+The proofs of the ACL moves and of the free lists use the formal build of
+``brl_pkg`` (``BRL_BUILD_FORMAL``). It has four tuples of two buckets per way,
+two trie levels, pages of four granules, arrays of up to three node words or
+three result slots, and node and result banks of two pages each. Two levels
+give a lookup latency of 10 clocks and a quarantine (``QUARANTINE_CLOCKS``)
+of 11 clocks, so a freed array comes back within a few dozen clocks. The other
+proofs use the small build.
+
+``make formal`` runs each task of the SymbiYosys harnesses in ``dv/formal`` as
 a job of its own, two at a time (``FORMAL_JOBS``), each within
-``FORMAL_TIMEOUT`` (1,800 s). It prints one line per task and fails when any task
-fails, stays undecided, times out or cannot start. On a shared machine running
-other builds, ``make formal`` took 11 to 18 minutes in two full runs, and its
-longest task (the bounded check of ``brl_acl_move``) 362 to 512 s. In the last
-CI run, beside two layouts, the two ACL move tasks took 658 s and 450 s.
+``FORMAL_TIMEOUT`` (1,800 s). It prints one line per task and fails when any
+task fails, stays undecided, times out or cannot start. On a shared machine
+running other builds, ``make formal`` took 11 to 18 minutes in two full runs,
+and its longest task (the bounded check of ``brl_acl_move``) 362 to 512 s. In
+a CI run beside two layouts, the two ACL move tasks took 658 s and 450 s.
 
 Free lists
 ~~~~~~~~~~
 
 The ``brl_free_list`` harness runs the real ``brl_alloc`` (with
-``brl_alloc_reserve``, ``brl_alloc_bank``, ``brl_alloc_run`` and its RAMs) against a stand-in for the
-route engine. The stand-in owns up to two arrays. It asks for any bank and
-size, and each array it gets is reserved, then linked by a commit, then
-unlinked by a later commit, and freed with quarantine from the clock after
-that commit on. An array that was never linked may be freed at once without
-quarantine. A commit is one parent word write and may link and unlink several
-arrays in one clock. A free of an unlinked array may ask for a reserve refill.
+``brl_alloc_reserve``, ``brl_alloc_bank``, ``brl_alloc_run`` and its RAMs)
+against a stand-in for the route engine. The stand-in owns up to two arrays.
+It asks for any bank and size, and each array it gets is reserved, then linked
+by a commit, then unlinked by a later commit, and freed with quarantine from
+the clock after that commit on. An array that was never linked may be freed at
+once without quarantine. A commit is one parent word write and may link and
+unlink several arrays in one clock. A free of an unlinked array may ask for a
+reserve refill.
 
 A lookup enters in every clock except a commit clock, because the commit
-write holds the parent's slot. It holds every array that is linked when it
+write holds the parent's slot. It holds each array that is linked when it
 enters, and it can read that array for ``STG_RES_ACC`` clocks, up to its
 result read. An array is guarded while it is reserved, linked or unlinked, and
 after its free for as long as a lookup holds it. The assertions say that no
@@ -1450,17 +1585,17 @@ overlaps a guarded array, and that no allocation crosses a page.
 We check the property as a bounded proof from two starting points. An
 unbounded proof is out of reach at this size (abc pdr stayed undecided after
 several minutes), and the solver time of the bounded check grows by about half
-with every clock of depth beyond the first fifteen. Both tasks start from a
+with each clock of depth beyond the first fifteen. Both tasks start from a
 state that Yosys simulates before the proof, because the initialization pass
 alone would use up the depth.
 
-- ``reset`` starts five clocks before the end of the initialization pass, with
-  every choice free, and runs 22 clocks.
+- ``reset`` starts five clocks before the end of the initialization pass,
+  with all choices free, and runs 22 clocks.
 - ``warm`` first plays a fixed schedule in simulation. The stand-in reserves a
   three-word array in bank 0, links it, lets two lookups take it, unlinks it
   and frees it in the next clock, which is the tightest case for the
-  quarantine. The proof starts five clocks before that array leaves quarantine
-  and runs 22 clocks with every choice free.
+  quarantine. The proof starts five clocks before that array leaves
+  quarantine and runs 22 clocks with all choices free.
 - ``reach`` is a cover on the warm start. It must find the freed array handed
   out again, after its last lookup has left, within the same depth (it does so
   at step 19). Without it, a passing ``warm`` task would not show that the
@@ -1475,38 +1610,38 @@ ACL moves
 
 The ``brl_acl_move`` harness runs the real ``brl_acl_upd`` and
 ``brl_acl_probe``, with the bank slots granted as ``brl_slot_arb`` does. All
-commands go to tuple 0, one at a time. Every rule matches on the destination
+commands go to tuple 0, one at a time. Each rule matches on the destination
 port alone, and its key is three bits wide, so eight rules compete for four
 buckets and the stash. In the formal build way 0 hashes the key's parity and
 way 1 sees port bit 15 but no lower port bit. Key bit 0 goes to port bits 0
-and 1 and moves neither home bucket, key bit 1 goes to port bits 2 and 15 and
+and 1 and moves neither home bucket. Key bit 1 goes to port bits 2 and 15 and
 moves only the way-1 bucket, and key bit 2 goes to port bit 15 and moves both
 (port bit 15 carries the XOR of key bits 1 and 2). Each pair of home buckets
 then holds two rules, and cuckoo paths exist. The solver picks adds, deletes
-and commits, when to take each completion, and a lookup in any clock. A lookup
-samples the active version, as ``brl_key`` does, or the inactive one, which
-shows staged rules before their commit. One key is watched for the whole
-trace.
+and commits, when to take each completion, and a lookup in any clock. A
+lookup samples the active version, as ``brl_key`` does, or the inactive one,
+which shows staged rules before their commit. One key is watched for the
+whole trace.
 
 A lookup of the watched key must hit that rule on the probe's result port, in
 cycle ``STG_ACL_OUT`` (7 in the formal build), in two cases:
 
-- it sampled the active version, and the rule is live there by the completions
-  and commits seen so far
+- it sampled the active version, and the rule is live there by the
+  completions and commits seen so far
 - it sampled the inactive version, and an add of the rule has completed since
   the last commit with no delete of it taken since.
 
 A displacement needs both home buckets of a key to be full, which takes
-several adds at about ten clocks each. So the script first simulates seven
-adds of keys 0 to 6 with no lookups, which leaves one bucket slot free, and
-the proof starts two clocks before the seventh add completes. From there a
-single further add can need a cuckoo path. The ``reach`` task is a cover on the same start. It
-must find the watched rule copied by a cuckoo move while a checked lookup
-reads the banks in the clock before or after the copy, within the depth (it
-does so at step 27). The harness finds moves at the bank ports: it follows the
-bucket slots that hold each rule, and a move is a granted write that puts a
-rule already added into a slot that did not hold it. Both harnesses read the
-RTL through the small build's file list.
+several adds at about ten clocks each. The script therefore first simulates
+seven adds of keys 0 to 6 with no lookups, which leaves one bucket slot free,
+and the proof starts two clocks before the seventh add completes. From there a
+single further add can need a cuckoo path. The ``reach`` task is a cover on
+the same start. It must find the watched rule copied by a cuckoo move while a
+checked lookup reads the banks in the clock before or after the copy, within
+the depth (it does so at step 27). The harness finds moves at the bank ports.
+It follows the bucket slots that hold each rule, and a move is a granted write
+that puts a rule already added into a slot that did not hold it. Both
+harnesses read the RTL through the small build's file list.
 
 ``brl_acl_move_chk`` keeps the property of active-version lookups as
 concurrent SVA on the top-level result, so every simulation checks it. The
