@@ -51,7 +51,7 @@ export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 6 6
 
 # Pin ring
-# brl_slot_arb and the ACL units have 30K to 35K ports, more than the edge of a
+# The ACL units have 30K to 35K ports, more than the edge of a
 # core sized by its cells can take, so every run gets an empty 80 um ring and
 # pins on every track of two layer pairs.
 export CORE_MARGIN = 80
