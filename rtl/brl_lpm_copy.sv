@@ -35,7 +35,7 @@ module brl_lpm_copy
     input res_word_t                   pipe_upd_res_rdata
 );
 
-  localparam int POS_W = 7;
+  localparam int POSITION_W = 7;
   localparam int INDEX_W = 5;
   localparam int NODE_W = $bits(node_word_t);
   localparam int RES_W = $bits(res_word_t);
@@ -49,9 +49,9 @@ module brl_lpm_copy
   localparam logic [UPD_READ_CLOCKS-1:0] EARLY_AGES = {UPD_READ_CLOCKS{1'b1}} >> 1;
 
   // Old position feeding new position j
-  function automatic logic [POS_W-1:0] source_pos(
-      input logic [POS_W-1:0] j, input logic [ALLOC_SIZE_W-1:0] rank, input logic insert);
-    if (j < POS_W'(rank)) begin
+  function automatic logic [POSITION_W-1:0] source_position(
+      input logic [POSITION_W-1:0] j, input logic [ALLOC_SIZE_W-1:0] rank, input logic insert);
+    if (j < POSITION_W'(rank)) begin
       return j;
     end else if (insert) begin
       return j - 1'b1;
@@ -81,40 +81,40 @@ module brl_lpm_copy
   assign read_early  = (read_age_q & EARLY_AGES) != '0;
 
   // Offsets and sizes
-  logic [  POS_W-1:0] old_offset;
-  logic [  POS_W-1:0] new_offset;
-  logic [  POS_W-1:0] new_size;
-  logic [INDEX_W-1:0] write_total;
-  logic               insert_here;
+  logic [POSITION_W-1:0] old_offset;
+  logic [POSITION_W-1:0] new_offset;
+  logic [POSITION_W-1:0] new_size;
+  logic [   INDEX_W-1:0] write_total;
+  logic                  insert_here;
 
-  assign old_offset = copy_res ? POS_W'(copy_old_ptr[1:0]) : '0;
-  assign new_offset = copy_res ? POS_W'(copy_new_ptr[1:0]) : '0;
-  assign new_size = POS_W'(copy_new_size);
+  assign old_offset = copy_res ? POSITION_W'(copy_old_ptr[1:0]) : '0;
+  assign new_offset = copy_res ? POSITION_W'(copy_new_ptr[1:0]) : '0;
+  assign new_size = POSITION_W'(copy_new_size);
   assign write_total = copy_res ? INDEX_W'((new_offset + new_size - 1'b1) >> 2) + 1'b1 :
       INDEX_W'(new_size);
-  assign insert_here = copy_insert && (POS_W'(new_index_q) == POS_W'(copy_rank));
+  assign insert_here = copy_insert && (POSITION_W'(new_index_q) == POSITION_W'(copy_rank));
 
   // Old words the next write needs
-  logic [POS_W-1:0] last_pos;
-  logic [POS_W-1:0] last_source;
-  logic             source_none;
-  logic [POS_W-1:0] last_word;
-  logic             read_needed;
+  logic [POSITION_W-1:0] last_position;
+  logic [POSITION_W-1:0] last_source;
+  logic                  source_none;
+  logic [POSITION_W-1:0] last_word;
+  logic                  read_needed;
 
   always_comb begin
-    last_pos = {new_index_q, 2'b11} - new_offset;
-    if (last_pos >= new_size) begin
-      last_pos = new_size - 1'b1;
+    last_position = {new_index_q, 2'b11} - new_offset;
+    if (last_position >= new_size) begin
+      last_position = new_size - 1'b1;
     end
-    source_none = copy_insert && (last_pos == POS_W'(copy_rank)) && (last_pos == '0);
-    if (copy_insert && last_pos == POS_W'(copy_rank)) begin
-      last_source = last_pos - 1'b1;
+    source_none = copy_insert && (last_position == POSITION_W'(copy_rank)) && (last_position == '0);
+    if (copy_insert && last_position == POSITION_W'(copy_rank)) begin
+      last_source = last_position - 1'b1;
     end else begin
-      last_source = source_pos(last_pos, copy_rank, copy_insert);
+      last_source = source_position(last_position, copy_rank, copy_insert);
     end
     last_word = (old_offset + last_source) >> 2;
     if (copy_res) begin
-      read_needed = !source_none && (POS_W'(old_index_q) <= last_word);
+      read_needed = !source_none && (POSITION_W'(old_index_q) <= last_word);
     end else begin
       read_needed = !insert_here && !node_read_q;
     end
@@ -126,14 +126,14 @@ module brl_lpm_copy
 
   always_comb begin
     for (int lane = 0; lane < RES_LANES; lane++) begin
-      logic [POS_W-1:0] j;
-      logic [POS_W-1:0] old_slot;
+      logic [POSITION_W-1:0] j;
+      logic [POSITION_W-1:0] old_slot;
       j = {new_index_q, 2'(lane)} - new_offset;
-      old_slot = old_offset + source_pos(j, copy_rank, copy_insert);
+      old_slot = old_offset + source_position(j, copy_rank, copy_insert);
       lane_we[lane] = ({new_index_q, 2'(lane)} >= new_offset) && (j < new_size);
-      if (copy_insert && (j == POS_W'(copy_rank))) begin
+      if (copy_insert && (j == POSITION_W'(copy_rank))) begin
         lane_source[lane] = SOURCES'(1) << (SOURCES - 1);
-      end else if (old_slot[POS_W-1:2] == (INDEX_W'(old_index_q) - 1'b1)) begin
+      end else if (old_slot[POSITION_W-1:2] == (INDEX_W'(old_index_q) - 1'b1)) begin
         lane_source[lane] = SOURCES'(1) << (RES_LANES + int'(old_slot[1:0]));
       end else begin
         lane_source[lane] = SOURCES'(1) << old_slot[1:0];
@@ -208,13 +208,17 @@ module brl_lpm_copy
     end
   end
 
+  // Old position of the next node read
+  logic [POSITION_W-1:0] read_source;
+
+  assign read_source = source_position(POSITION_W'(new_index_q), copy_rank, copy_insert);
+
   always_ff @(posedge clk) begin
     if (load_read) begin
       if (copy_res) begin
         req_addr_q <= REQ_AW'(RES_AW'(copy_old_ptr[ALLOC_PTR_W-1:2]) + RES_AW'(old_index_q));
       end else begin
-        req_addr_q <= REQ_AW'(NODE_PTR_W'(copy_old_ptr) +
-                              NODE_PTR_W'(source_pos(POS_W'(new_index_q), copy_rank, copy_insert)));
+        req_addr_q <= REQ_AW'(NODE_PTR_W'(copy_old_ptr) + NODE_PTR_W'(read_source));
       end
     end
     if (load_write) begin

@@ -1,10 +1,10 @@
 // IPv6 /128 routes in the two host ways for brl_lpm_upd. We read both buckets
-// at the walk's addresses and compare them one entry per clock, and an add or
-// delete then writes one bucket back with one entry changed. When both buckets
-// are full we search one cuckoo path of at most MOVE_BOUND moves, keeping only
-// the bucket index and slot of every step, and then run the moves from the free
-// end back to the new entry. Each move re-reads its buckets, and an entry is
-// written into its new bucket before its old copy is overwritten.
+// at the walk's addresses, compare them one entry per clock, and then write one
+// bucket back with one entry added or cleared. When both buckets are full we
+// search a cuckoo path of at most MOVE_BOUND moves, keeping only the bucket
+// index and slot of each step. The moves then run from the free end back to the
+// new entry, and each one writes the entry into its new bucket before the old
+// copy is overwritten.
 module brl_lpm_host
   import brl_pkg::*;
 (
@@ -47,7 +47,7 @@ module brl_lpm_host
     H_WRITE,
     H_SEARCH_READ,
     H_SEARCH_DATA,
-    H_EVAL,
+    H_EVALUATE,
     H_PICK,
     H_CHECK,
     H_FROM_READ,
@@ -87,7 +87,7 @@ module brl_lpm_host
     return entry;
   endfunction
 
-  // Matches and free entries of both buckets, found one entry per clock
+  // Matches and free entries
   logic [HOST_WAYS-1:0][HOST_ENTRIES-1:0] match_q;
   logic [HOST_WAYS-1:0][HOST_ENTRIES-1:0] free_q;
   logic [HOST_WAYS-1:0][     HOST_AW-1:0] walk_addr_q;
@@ -101,7 +101,7 @@ module brl_lpm_host
   // Path of the cuckoo search
   logic                                         start_way_q;
   logic         [      MOVE_W-1:0]              moves_q;
-  logic         [      MOVE_W-1:0]              exec_q;
+  logic         [      MOVE_W-1:0]              move_step_q;
   logic         [      SLOT_W-1:0]              candidate_q;
   logic         [      SLOT_W-1:0]              tries_q;
   logic         [      SLOT_W-1:0]              rotate_q;
@@ -112,7 +112,7 @@ module brl_lpm_host
 
   host_bucket_t                                 bucket_q;
   logic                                         current_way;
-  logic                                         exec_way;
+  logic                                         move_way;
   logic                                         alternate_visited;
   logic         [HOST_ENTRIES-1:0]              current_free;
   logic                                         candidate_valid;
@@ -122,7 +122,7 @@ module brl_lpm_host
   logic         [     HOST_AW-1:0]              alternate_index;
 
   assign current_way = start_way_q ^ moves_q[0];
-  assign exec_way = start_way_q ^ exec_q[0];
+  assign move_way = start_way_q ^ move_step_q[0];
   assign candidate_valid = pick_entry(bucket_q, HOST_ENTRIES'(1) << candidate_q).valid;
   assign candidate_vrf = pick_entry(bucket_q, HOST_ENTRIES'(1) << candidate_q).vrf;
   assign candidate_addr = pick_entry(bucket_q, HOST_ENTRIES'(1) << candidate_q).addr;
@@ -134,7 +134,7 @@ module brl_lpm_host
     end
   end
 
-  // Alternate bucket of the candidate, in the other way
+  // Candidate's alternate bucket
   assign alternate_index = current_way ? host_hash(
       candidate_vrf, candidate_addr, 1'b0
   ) : host_hash(
@@ -191,7 +191,6 @@ module brl_lpm_host
   host_entry_t              put_entry;
   logic                     capture;
 
-
   host_entry_t              new_entry;
   host_entry_t              moved_entry;
 
@@ -246,10 +245,10 @@ module brl_lpm_host
     end
   end
 
-  // Slot a move writes in the bucket of path step exec_q
+  // Target slot of the current move
   logic [SLOT_W-1:0] move_slot;
 
-  assign move_slot = (exec_q == moves_q) ? free_slot_q : path_slot_q[(MOVE_W-1)'(exec_q)];
+  assign move_slot = (move_step_q == moves_q) ? free_slot_q : path_slot_q[(MOVE_W-1)'(move_step_q)];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -274,7 +273,7 @@ module brl_lpm_host
       rotate_q          <= '0;
       start_way_q       <= 1'b0;
       moves_q           <= '0;
-      exec_q            <= '0;
+      move_step_q       <= '0;
       candidate_q       <= '0;
       tries_q           <= '0;
       match_q           <= '0;
@@ -291,7 +290,7 @@ module brl_lpm_host
           state_q <= H_INIT;
         end
 
-        // Both ways step through the bucket addresses together
+        // Clear both ways in step
         H_INIT: begin
           if (init_written == '1) begin
             init_written_q <= '0;
@@ -316,7 +315,7 @@ module brl_lpm_host
           end
         end
 
-        // Both buckets are read and compared one entry per clock
+        // Lookup of both buckets
         H_LOOK_READ: begin
           if (req_grant) begin
             state_q <= H_LOOK_DATA;
@@ -352,7 +351,7 @@ module brl_lpm_host
           tries_q     <= '0;
           candidate_q <= rotate_q;
           rotate_q    <= rotate_q + 1'b1;
-          exec_q      <= '0;
+          move_step_q <= '0;
           put_slot_q  <= plain_slot;
           put_q       <= cmd_del ? PUT_CLEAR : PUT_NEW;
           if (cmd_del && match_q == '0) begin
@@ -386,7 +385,7 @@ module brl_lpm_host
           state_q     <= H_WRITE;
         end
 
-        // Last write of an add or delete
+        // Final bucket write
         H_WRITE: begin
           if (req_grant) begin
             host_status <= STATUS_OK;
@@ -403,15 +402,15 @@ module brl_lpm_host
 
         H_SEARCH_DATA: begin
           if (rdata_valid) begin
-            state_q <= H_EVAL;
+            state_q <= H_EVALUATE;
           end
         end
 
-        H_EVAL: begin
+        H_EVALUATE: begin
           tries_q <= '0;
           if (current_free != '0 && moves_q != '0) begin
             free_slot_q <= first_slot(current_free);
-            exec_q      <= moves_q;
+            move_step_q <= moves_q;
             req_valid_q <= 1'b1;
             req_way_q   <= !current_way;
             req_addr_q  <= path_index_q[moves_q-1'b1];
@@ -469,11 +468,11 @@ module brl_lpm_host
         H_FROM_DATA: begin
           if (rdata_valid) begin
             req_valid_q  <= 1'b1;
-            req_way_q    <= exec_way;
-            req_addr_q   <= path_index_q[exec_q];
+            req_way_q    <= move_way;
+            req_addr_q   <= path_index_q[move_step_q];
             merge_q      <= 1'b1;
             put_slot_q   <= move_slot;
-            moved_slot_q <= path_slot_q[(MOVE_W-1)'(exec_q-1'b1)];
+            moved_slot_q <= path_slot_q[(MOVE_W-1)'(move_step_q-1'b1)];
             put_q        <= PUT_MOVED;
             state_q      <= H_TO_READ;
           end
@@ -489,16 +488,16 @@ module brl_lpm_host
           if (rdata_valid) begin
             req_valid_q <= 1'b1;
             req_we_q    <= 1'b1;
-            state_q     <= (exec_q == '0) ? H_WRITE : H_MOVE_WRITE;
+            state_q     <= (move_step_q == '0) ? H_WRITE : H_MOVE_WRITE;
           end
         end
 
         H_MOVE_WRITE: begin
           if (req_grant) begin
-            exec_q      <= exec_q - 1'b1;
+            move_step_q <= move_step_q - 1'b1;
             req_valid_q <= 1'b1;
             req_we_q    <= 1'b0;
-            if (exec_q == MOVE_W'(1)) begin
+            if (move_step_q == MOVE_W'(1)) begin
               // The new entry goes into the first bucket of the path
               req_way_q  <= start_way_q;
               req_addr_q <= path_index_q[0];
@@ -506,8 +505,8 @@ module brl_lpm_host
               put_q      <= PUT_NEW;
               state_q    <= H_TO_READ;
             end else begin
-              req_way_q  <= exec_way;
-              req_addr_q <= path_index_q[exec_q-MOVE_W'(2)];
+              req_way_q  <= move_way;
+              req_addr_q <= path_index_q[move_step_q-MOVE_W'(2)];
               merge_q    <= 1'b0;
               state_q    <= H_FROM_READ;
             end

@@ -53,7 +53,7 @@ module brl_lpm_plan
     output logic [NUM_LEVELS-1:0] plan_grow_single,
     output logic                  plan_grow_res,
     output logic [           3:0] plan_target_level,
-    output logic [           4:0] plan_target_pos,
+    output logic [           4:0] plan_target_position,
 
     // Commit word before pointer fill
     output logic                         plan_commit_root,
@@ -147,21 +147,21 @@ module brl_lpm_plan
   logic [ALLOC_SIZE_W-1:0] keep_count_s1;
   logic [ALLOC_SIZE_W-1:0] keep_rank_s1;
 
-  logic [             4:0] target_pos;
+  logic [             4:0] target_position;
   logic [             3:0] last_nibble;
   logic [             3:0] keep_nibble;
-  logic [       IBM_W-1:0] pos_bit;
+  logic [       IBM_W-1:0] position_bit;
   logic [       EBM_W-1:0] last_below;
   logic [       EBM_W-1:0] keep_below;
   logic                    target_exists;
 
-  assign target_pos    = ibm_pos(target_depth, addr_nibble(cmd_pfx, int'(target_level)));
-  assign last_nibble   = addr_nibble(cmd_pfx, int'(last_level_q));
-  assign keep_nibble   = addr_nibble(cmd_pfx, int'(keep_level_q));
-  assign pos_bit       = IBM_W'(1) << target_pos;
-  assign last_below    = (EBM_W'(1) << last_nibble) - 1'b1;
-  assign keep_below    = (EBM_W'(1) << keep_nibble) - 1'b1;
-  assign target_exists = last_any_q && (last_level_q == target_level);
+  assign target_position = ibm_pos(target_depth, addr_nibble(cmd_pfx, int'(target_level)));
+  assign last_nibble     = addr_nibble(cmd_pfx, int'(last_level_q));
+  assign keep_nibble     = addr_nibble(cmd_pfx, int'(keep_level_q));
+  assign position_bit    = IBM_W'(1) << target_position;
+  assign last_below      = (EBM_W'(1) << last_nibble) - 1'b1;
+  assign keep_below      = (EBM_W'(1) << keep_nibble) - 1'b1;
+  assign target_exists   = last_any_q && (last_level_q == target_level);
 
   // First step
   always_ff @(posedge clk or negedge rst_n) begin
@@ -180,10 +180,10 @@ module brl_lpm_plan
         removed_s1[i] <= (LEVEL_W'(i) < target_level) &&
             (!keep_any_q || (LEVEL_W'(i) > keep_level_q));
       end
-      prefix_hit_s1 <= target_exists && ((last_word_q.ibm & pos_bit) != '0);
-      node_keeps_s1 <= ((last_word_q.ibm & ~pos_bit) != '0) || (last_word_q.ebm != '0);
+      prefix_hit_s1 <= target_exists && ((last_word_q.ibm & position_bit) != '0);
+      node_keeps_s1 <= ((last_word_q.ibm & ~position_bit) != '0) || (last_word_q.ebm != '0);
       res_count_s1  <= count_ones(last_word_q.ibm);
-      res_rank_s1   <= count_ones(last_word_q.ibm & (pos_bit - 1'b1));
+      res_rank_s1   <= count_ones(last_word_q.ibm & (position_bit - 1'b1));
       last_count_s1 <= count_ones(IBM_W'(last_word_q.ebm));
       last_rank_s1  <= count_ones(IBM_W'(last_word_q.ebm & last_below));
       keep_count_s1 <= count_ones(IBM_W'(keep_word_q.ebm));
@@ -394,7 +394,7 @@ module brl_lpm_plan
   assign plan_grow_single = decision_q.grow_single;
   assign plan_grow_res = decision_q.grow_res;
   assign plan_target_level = target_level;
-  assign plan_target_pos = target_pos;
+  assign plan_target_position = target_position;
   assign plan_commit_root = decision_q.commit_root;
   assign plan_commit_level = decision_q.commit_keep ? keep_level_q : last_level_q;
   assign plan_commit_addr = decision_q.commit_keep ? keep_addr_q : last_addr_q;
@@ -418,19 +418,19 @@ module brl_lpm_plan
   end
 
   // Commit word
-  logic [IBM_W-1:0] commit_pos_bit;
+  logic [IBM_W-1:0] commit_position_bit;
   logic [EBM_W-1:0] commit_nibble_bit;
 
-  assign commit_pos_bit    = pos_bit;
-  assign commit_nibble_bit = EBM_W'(1) << (decision_q.commit_keep ? keep_nibble : last_nibble);
+  assign commit_position_bit = position_bit;
+  assign commit_nibble_bit   = EBM_W'(1) << (decision_q.commit_keep ? keep_nibble : last_nibble);
 
   always_comb begin
     plan_commit_node = decision_q.commit_keep ? keep_word_q : last_word_q;
     if (decision_q.ibm_set) begin
-      plan_commit_node.ibm = plan_commit_node.ibm | commit_pos_bit;
+      plan_commit_node.ibm = plan_commit_node.ibm | commit_position_bit;
     end
     if (decision_q.ibm_clear) begin
-      plan_commit_node.ibm = plan_commit_node.ibm & ~commit_pos_bit;
+      plan_commit_node.ibm = plan_commit_node.ibm & ~commit_position_bit;
     end
     if (decision_q.ebm_set) begin
       plan_commit_node.ebm = plan_commit_node.ebm | commit_nibble_bit;

@@ -84,12 +84,12 @@ module brl_lpm_reserve
   alloc_req_t                                     req_q;
   logic                                           req_load;
   logic       [ALLOC_BANK_W-1:0]                  req_bank;
-  logic       [ALLOC_BANK_W-1:0]                  rsp_bank;
+  logic       [ALLOC_BANK_W-1:0]                  response_bank;
   logic       [ ALLOC_BANKS-1:0]                  issued_next;
   logic       [ ALLOC_BANKS-1:0][ALLOC_PTR_W-1:0] ptr_q;
 
   assign req_bank = lowest_bank(pending_q);
-  assign rsp_bank = lowest_bank(issued_q);
+  assign response_bank = lowest_bank(issued_q);
   assign req_load = reserve_run && !failed_q && (pending_q != '0) &&
       (!req_valid_q || alloc_lpmupd_req_ready);
 
@@ -102,7 +102,7 @@ module brl_lpm_reserve
   always_comb begin
     issued_next = issued_q;
     if (alloc_lpmupd_rsp_valid) begin
-      issued_next[rsp_bank] = 1'b0;
+      issued_next[response_bank] = 1'b0;
     end
     if (req_load) begin
       issued_next[req_bank] = 1'b1;
@@ -133,7 +133,7 @@ module brl_lpm_reserve
           pending_q[req_bank] <= 1'b0;
         end
         if (alloc_lpmupd_rsp_valid && alloc_lpmupd_rsp.ok) begin
-          granted_q[rsp_bank] <= 1'b1;
+          granted_q[response_bank] <= 1'b1;
         end
         if (alloc_lpmupd_rsp_valid && !alloc_lpmupd_rsp.ok) begin
           failed_q <= 1'b1;
@@ -158,7 +158,7 @@ module brl_lpm_reserve
       ptr_q[walk_node_level] <= ALLOC_PTR_W'(walk_node_addr);
     end
     if (alloc_lpmupd_rsp_valid) begin
-      ptr_q[rsp_bank] <= alloc_lpmupd_rsp.ptr;
+      ptr_q[response_bank] <= alloc_lpmupd_rsp.ptr;
     end
   end
 

@@ -110,7 +110,7 @@ module brl_lpm_upd
   logic        [  NUM_LEVELS-1:0] plan_grow_single;
   logic                           plan_grow_res;
   logic        [             3:0] plan_target_level;
-  logic        [             4:0] plan_target_pos;
+  logic        [             4:0] plan_target_position;
   logic                           plan_commit_root;
   logic        [             3:0] plan_commit_level;
   logic        [  NODE_PTR_W-1:0] plan_commit_addr;
@@ -155,7 +155,7 @@ module brl_lpm_upd
       .plan_grow_single           (plan_grow_single),
       .plan_grow_res              (plan_grow_res),
       .plan_target_level          (plan_target_level),
-      .plan_target_pos            (plan_target_pos),
+      .plan_target_position       (plan_target_position),
       .plan_commit_root           (plan_commit_root),
       .plan_commit_level          (plan_commit_level),
       .plan_commit_addr           (plan_commit_addr),
@@ -220,13 +220,13 @@ module brl_lpm_upd
       .alloc_lpmupd_free_ready(alloc_lpmupd_free_ready)
   );
 
-  // Word of a new node at one level, built from the reserved pointers
+  // New node word per level
   function automatic node_word_t grow_word(input int level);
     node_word_t word;
     word = '0;
     if (4'(level) == plan_target_level) begin
-      word.ibm[plan_target_pos] = 1'b1;
-      word.res_ptr              = RES_SLOT_W'(ptr_q[RES_BANK]);
+      word.ibm[plan_target_position] = 1'b1;
+      word.res_ptr                   = RES_SLOT_W'(ptr_q[RES_BANK]);
     end else begin
       word.ebm[addr_nibble(cmd_q.pfx, level)] = 1'b1;
       word.child_ptr = NODE_PTR_W'(ptr_q[(level+1)%NUM_LEVELS]);
@@ -310,10 +310,10 @@ module brl_lpm_upd
   );
 
   // Single-word arrays of a new path
-  logic        [NUM_LEVELS-1:0] single_pend_q;
-  logic                         res_single_pend_q;
+  logic        [NUM_LEVELS-1:0] single_pending_q;
+  logic                         res_single_pending_q;
 
-  // Commit word, with the new pointers filled in
+  // Commit word with new pointers
   logic                         commit_valid_q;
   node_word_t                   commit_node;
   root_entry_t                  commit_root_word;
@@ -338,7 +338,7 @@ module brl_lpm_upd
     end
   end
 
-  // Clearing the root table after reset
+  // Root table clear after reset
   logic [ROOT_AW-1:0] init_root_addr_q;
   logic               init_root_done_q;
   logic               init_root_valid;
@@ -376,7 +376,7 @@ module brl_lpm_upd
 
     for (int level = 0; level < NUM_LEVELS; level++) begin
       copy_node_sel[level] = copy_node_valid && (plan_copy_level == 4'(level));
-      single_sel[level] = single_pend_q[level] && !copy_node_sel[level];
+      single_sel[level] = single_pending_q[level] && !copy_node_sel[level];
       commit_node_sel[level] = commit_valid_q && !plan_commit_root &&
           (plan_commit_level == 4'(level)) && !copy_node_sel[level] && !single_sel[level];
 
@@ -391,7 +391,7 @@ module brl_lpm_upd
       end
     end
 
-    single_res_sel       = res_single_pend_q && !copy_res_valid;
+    single_res_sel       = res_single_pending_q && !copy_res_valid;
     lpmupd_arb_res_valid = copy_res_valid || single_res_sel;
     if (copy_res_valid) begin
       lpmupd_arb_res = copy_res_acc;
@@ -409,7 +409,6 @@ module brl_lpm_upd
     lpmupd_arb_root.wdata = init_root_valid ? '0 :
         root_entry_t'(commit_word_q[$bits(root_entry_t)-1:0]);
 
-
     for (int way = 0; way < HOST_WAYS; way++) begin
       lpmupd_arb_host_valid[way] = host_valid[way];
       lpmupd_arb_host[way]       = host_acc;
@@ -425,26 +424,26 @@ module brl_lpm_upd
   // Command sequence
   logic write_settled;
 
-  assign write_settled = !copy_busy && (single_pend_q == '0) && !res_single_pend_q;
+  assign write_settled = !copy_busy && (single_pending_q == '0) && !res_single_pending_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q           <= ST_INIT;
-      cmd_q             <= '0;
-      status_q          <= STATUS_OK;
-      single_pend_q     <= '0;
-      res_single_pend_q <= 1'b0;
-      commit_valid_q    <= 1'b0;
-      lpmupd_init_done  <= 1'b0;
+      state_q              <= ST_INIT;
+      cmd_q                <= '0;
+      status_q             <= STATUS_OK;
+      single_pending_q     <= '0;
+      res_single_pending_q <= 1'b0;
+      commit_valid_q       <= 1'b0;
+      lpmupd_init_done     <= 1'b0;
     end else begin
       // Single writes retire on their grants
       for (int level = 0; level < NUM_LEVELS; level++) begin
         if (single_sel[level] && arb_lpmupd_node_grant[level]) begin
-          single_pend_q[level] <= 1'b0;
+          single_pending_q[level] <= 1'b0;
         end
       end
       if (single_res_sel && arb_lpmupd_res_grant) begin
-        res_single_pend_q <= 1'b0;
+        res_single_pending_q <= 1'b0;
       end
 
       unique case (state_q)
@@ -494,9 +493,9 @@ module brl_lpm_upd
             if (reserve_failed) begin
               state_q <= ST_UNDO;
             end else begin
-              single_pend_q     <= plan_grow_single;
-              res_single_pend_q <= plan_grow_res;
-              state_q           <= ST_WRITE;
+              single_pending_q     <= plan_grow_single;
+              res_single_pending_q <= plan_grow_res;
+              state_q              <= ST_WRITE;
             end
           end
         end

@@ -95,29 +95,29 @@ module brl_lpm_upd_chk
   // Reservations of the command, matched to answers in request order
   logic [ORDER_DEPTH-1:0][ALLOC_BANK_W-1:0] order_bank_q;
   logic [ORDER_DEPTH-1:0][ALLOC_SIZE_W-1:0] order_size_q;
-  logic [ORDER_W-1:0] order_wr_q;
-  logic [ORDER_W-1:0] order_rd_q;
+  logic [ORDER_W-1:0] order_write_q;
+  logic [ORDER_W-1:0] order_read_q;
   logic [ALLOC_BANKS-1:0] reserved_q;
   logic [ALLOC_BANKS-1:0][ALLOC_PTR_W-1:0] reserved_ptr_q;
   logic [ALLOC_BANKS-1:0][ALLOC_SIZE_W-1:0] reserved_size_q;
   logic [ALLOC_BANK_W-1:0] answer_bank;
 
-  assign answer_bank = order_bank_q[order_rd_q];
+  assign answer_bank = order_bank_q[order_read_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      order_wr_q   <= '0;
-      order_rd_q   <= '0;
-      order_bank_q <= '0;
-      order_size_q <= '0;
+      order_write_q <= '0;
+      order_read_q  <= '0;
+      order_bank_q  <= '0;
+      order_size_q  <= '0;
     end else begin
       if (req_accept) begin
-        order_bank_q[order_wr_q] <= lpmupd_alloc_req.bank;
-        order_size_q[order_wr_q] <= lpmupd_alloc_req.size;
-        order_wr_q               <= order_wr_q + 1'b1;
+        order_bank_q[order_write_q] <= lpmupd_alloc_req.bank;
+        order_size_q[order_write_q] <= lpmupd_alloc_req.size;
+        order_write_q               <= order_write_q + 1'b1;
       end
       if (alloc_lpmupd_rsp_valid) begin
-        order_rd_q <= order_rd_q + 1'b1;
+        order_read_q <= order_read_q + 1'b1;
       end
     end
   end
@@ -132,11 +132,11 @@ module brl_lpm_upd_chk
     end else if (alloc_lpmupd_rsp_valid && alloc_lpmupd_rsp.ok) begin
       reserved_q[answer_bank]      <= 1'b1;
       reserved_ptr_q[answer_bank]  <= alloc_lpmupd_rsp.ptr;
-      reserved_size_q[answer_bank] <= order_size_q[order_rd_q];
+      reserved_size_q[answer_bank] <= order_size_q[order_read_q];
     end
   end
 
-  // Writes performed in this clock, inside and outside the reserved arrays
+  // Writes in this clock
   logic [NUM_LEVELS-1:0] node_write;
   logic [NUM_LEVELS-1:0] node_inside;
   logic                  root_write;
@@ -170,7 +170,7 @@ module brl_lpm_upd_chk
     any_table_write = (node_write != '0) || root_write || (res_lane_write != '0);
   end
 
-  // Which words of every reserved array have been written
+  // Written words of reserved arrays
   logic [NUM_LEVELS-1:0][MAX_CHILD_ARRAY-1:0] node_written_q;
   logic [ SLOT_SPAN-1:0]                      slot_written_q;
   logic                                       arrays_complete;
@@ -215,7 +215,7 @@ module brl_lpm_upd_chk
     end
   end
 
-  // Commit and table changes of the command
+  // Commit and table changes
   logic committed_q;
   logic table_written_q;
   logic host_written_q;
@@ -242,7 +242,7 @@ module brl_lpm_upd_chk
     end
   end
 
-  // Node arrays freed and host buckets written by the command
+  // Node frees and host writes
   logic [4:0] node_frees_q;
   logic [4:0] host_writes_q;
 
@@ -264,7 +264,7 @@ module brl_lpm_upd_chk
     end
   end
 
-  // Page bounds of reserved and freed arrays
+  // Page and size checks
   function automatic logic in_one_page(input logic [ALLOC_PTR_W-1:0] ptr,
                                        input logic [ALLOC_SIZE_W-1:0] size);
     return int'(ptr % PAGE_GRANULES) + int'(size) <= PAGE_GRANULES;
@@ -397,7 +397,7 @@ module brl_lpm_upd_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     alloc_lpmupd_rsp_valid && alloc_lpmupd_rsp.ok |->
       in_one_page(
-      alloc_lpmupd_rsp.ptr, order_size_q[order_rd_q]
+      alloc_lpmupd_rsp.ptr, order_size_q[order_read_q]
   ));
 
   freed_in_one_page :
@@ -434,7 +434,7 @@ module brl_lpm_upd_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     lpmupd_cmd_done_valid |-> !lpmupd_alloc_free_valid);
 
-  // Lengths, collapses and host moves seen in completed commands
+  // Completed command coverage
   logic done_ok;
 
   assign done_ok = done_accept && lpmupd_cmd_done_status == STATUS_OK;
