@@ -18,7 +18,7 @@ module brl_lpm_level
     input logic                  access_valid,
     input logic [NODE_PTR_W-1:0] access_ptr,
 
-    // Granted update access, read data UPD_READ_CLOCKS later
+    // Granted update access
     input  logic       arb_valid,
     input  node_acc_t  arb_access,
     output node_word_t upd_rdata,

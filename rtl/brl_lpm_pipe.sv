@@ -11,7 +11,7 @@ module brl_lpm_pipe
 
     input intake_t key_pipe_intake,
 
-    // Bank use by lookups and walks in the current cycle
+    // Lookup and walk bank use
     output logic                  pipe_arb_root_use,
     output logic [NUM_LEVELS-1:0] pipe_arb_node_use,
     output logic                  pipe_arb_res_use,
@@ -27,7 +27,7 @@ module brl_lpm_pipe
     input logic      [ HOST_WAYS-1:0] arb_pipe_host_valid,
     input host_acc_t [ HOST_WAYS-1:0] arb_pipe_host,
 
-    // Bank read data for the update side, UPD_READ_CLOCKS after the access
+    // Update read data
     output node_word_t   [NUM_LEVELS-1:0] pipe_upd_node_rdata,
     output res_word_t                     pipe_upd_res_rdata,
     output host_bucket_t                  pipe_upd_host_rdata,
@@ -66,7 +66,7 @@ module brl_lpm_pipe
     logic [LEN_W-1:0]  len;
   } best_t;
 
-  // What an entry carries past the root
+  // Carried past the root
   typedef struct packed {
     logic               vrf_err;
     logic [TAG_W-1:0]   tag;
@@ -177,7 +177,7 @@ module brl_lpm_pipe
     assign host_addr_d[way] = host_hash(key_pipe_intake.req.vrf, key_pipe_intake.req.dst, 1'(way));
   end
 
-  // A walk reads level L when 4L < walk_len, and an IPv4 lookup stops at level 7
+  // A walk reads level L when 4L < walk_len, and an IPv4 lookup stops at level 7.
   assign walk_levels = ({1'b0, key_pipe_intake.walk_len} + (LEN_W + 1)'(3)) >> 2;
 
   always_comb begin
@@ -232,8 +232,8 @@ module brl_lpm_pipe
     end
   end
 
-  // Data registers load in every clock and are qualified by the flags, which
-  // saves the enable mux on every bit.
+  // We load the data registers in every clock and let the flags qualify them,
+  // which saves an enable mux on every bit.
   always_ff @(posedge clk) begin
     vrf_s1       <= key_pipe_intake.req.vrf;
     dst_s1       <= key_pipe_intake.req.dst;
@@ -291,7 +291,7 @@ module brl_lpm_pipe
   assign pipe_lpmupd_walk_root_valid = walk_s2;
   assign pipe_lpmupd_walk_root       = root_s2;
 
-  // We compare the buckets straight off the way outputs and keep only the hit
+  // We compare the buckets straight off the way outputs and keep only the hit.
   always_comb begin
     host_nh_s2 = '0;
     for (int way = 0; way < HOST_WAYS; way++) begin
@@ -322,7 +322,7 @@ module brl_lpm_pipe
     end
   end
 
-  // Levels 0 to 15: read in cycle 3 + 2L, search in cycle 4 + 2L
+  // Levels 0 to 15, each read in cycle 3 + 2L and searched in cycle 4 + 2L
 
   for (genvar level = 0; level < NUM_LEVELS; level++) begin : g_level
     localparam int NIBBLES_W = 4 * (NUM_LEVELS - level);
@@ -357,7 +357,7 @@ module brl_lpm_pipe
     logic       [NODE_PTR_W-1:0] child_ptr;
     // verilator lint_on UNUSEDSIGNAL
 
-    // Access from the root or from the parent's search
+    // Access from root or parent
     if (level == 0) begin : g_from_root
       assign lookup_enter = lookup_s2;
       assign walk_enter = walk_s2;
@@ -579,9 +579,9 @@ module brl_lpm_pipe
     end
   end
 
-  // We load the host register in every clock, so it holds a bucket only in
-  // the clock it is due, to save an enable mux on each of its bits. brl_lpm_upd
-  // reads one way per clock, and way 0 is taken unless way 1 was read.
+  // We load the host register in every clock to save an enable mux on each of
+  // its bits, so it holds a bucket only in the clock it is due. brl_lpm_upd
+  // reads one way at a time, and way 0 is taken unless way 1 was read.
   always_ff @(posedge clk) begin
     host_upd_rdata_q <= host_upd_way_q ? host_rdata[1] : host_rdata[0];
   end

@@ -86,7 +86,7 @@ module brl_top
   walk_host_t                              pipe_lpmupd_walk_host;
   logic                                    pipe_lpmupd_walk_done;
 
-  // Bank use by lookups in the current clock
+  // Bank use by lookups
   logic                                    pipe_arb_root_use;
   logic              [NUM_LEVELS-1:0]      pipe_arb_node_use;
   logic                                    pipe_arb_res_use;

@@ -142,7 +142,7 @@ module brl_lpm_pipe_chk
 
   // Update reads
   // A node read returns through the level's word register, which no search
-  // may read in that clock
+  // may read in that clock.
   logic [UPD_READ_CLOCKS:1][NUM_LEVELS-1:0] node_read_age;
   logic [NUM_LEVELS-1:0] node_read;
   logic [HOST_WAYS-1:0] host_read;
@@ -194,7 +194,6 @@ module brl_lpm_pipe_chk
       pipe_key_result.nh == '0 && pipe_key_result.len == '0);
   result_error_misses :
   assert property (pipe_key_result_valid && pipe_key_result.error |-> !pipe_key_result.route_hit);
-
 
   // Coverage
   logic res_read_q;
