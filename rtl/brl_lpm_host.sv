@@ -315,7 +315,7 @@ module brl_lpm_host
           end
         end
 
-        // Lookup of both buckets
+        // Read and compare both buckets
         H_LOOK_READ: begin
           if (req_grant) begin
             state_q <= H_LOOK_DATA;
