@@ -926,9 +926,11 @@ Floorplan
 
 The floorplan is set by utilization, with 40% of the core for cells and
 macros and a placement density of 0.60. The macro placer keeps a halo of 6 um
-around each macro, so neighbouring macros are 12 um apart. Rows stop 2 um
-short of a macro, which leaves 8 um of rows (29 rows, or 148 sites across) in
-each gap. We need these channels because the repair after global placement
+at the sides of each macro and 3 um above and below, so macros side by side
+are 12 um apart. Rows stop 2 um short of a macro, which leaves 8 um of rows
+(148 sites across) in each gap between side-by-side macros. The smaller halo
+above and below lets the 84 um tall result FIFO macro of ``brl_key`` fit in
+the 91 um core that its cells give it. We need these channels because the repair after global placement
 puts buffers along long wires, and many of them land over macros. Detailed
 placement looks for a site only within 500 sites and 100 rows (27 um) of where
 a cell was put. No macro is wider than 33 um, so with the channels any point
@@ -938,7 +940,7 @@ With a halo of 2 um the macros touched, and most of the macro area lay beyond
 that reach. With the 6 um halo, the placement of ``brl_lpm_pipe`` (84 macros
 on a die of 0.97 mm) legalizes at the default reach in about 3 minutes, with
 no cell over a macro. Repair inserted 30,926 buffers, and 9,824 of them and
-7,115 other cells are placed in the channels. The table compares the two halos
+7,115 other cells are placed in the channels. The table compares a halo of 2 um with one of 6 um all round
 after the flow's floorplan step. The die does not change, because utilization
 sets it. Row area between macros counts the row sites that have a macro within
 30 um on both sides, left and right or above and below.

@@ -45,10 +45,12 @@ export HOLD_SLACK_MARGIN = 20
 
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
-# A 6 um halo leaves 8 um of rows between neighbouring macros. Repair buffers
-# that land over brl_lpm_pipe's macros need a row within the 27 um reach of
-# detailed placement, which a 2 um halo did not give them.
-export MACRO_PLACE_HALO = 6 6
+# Macros keep 6 um at the sides, which leaves 8 um of rows between neighbours.
+# Repair buffers that land over brl_lpm_pipe's macros need a row within the
+# 27 um reach of detailed placement, which a 2 um halo did not give them. Above
+# and below we keep 3 um, the most that lets brl_key's 84 um tall result FIFO
+# macro fit in the 91 um core that its cells give it.
+export MACRO_PLACE_HALO = 6 3
 
 # Pin ring
 # The ACL units have 30K to 35K ports, more than the edge of a
