@@ -374,9 +374,7 @@ Ordering rules
 Route and ACL commands run in their own engines and can finish in either order
 inside the block, but completions always leave in command order. Each engine
 runs its commands one at a time in command order, so a command finds the table
-that the commands before it left. For example, a route add right behind a
-delete of the same prefix returns ok, and a delete right behind a delete of
-the same prefix returns not found.
+that the commands before it left.
 
 A command is in flight from the clock its last beat is accepted until the
 clock its completion is transferred, both included. A route command or an ACL
@@ -400,67 +398,177 @@ ACL stage commands change no result. Each lookup is classified against one
 version only, not a mixture of two, and rules keep matching while the hardware
 moves them between buckets.
 
-Requests on one entry
-~~~~~~~~~~~~~~~~~~~~~
+Requests that meet
+~~~~~~~~~~~~~~~~~~
 
-======================================  ==============================================
-Requests that meet                      Outcome
-======================================  ==============================================
-Route commands on prefixes that share   Each command changes only its own prefix. A
-a trie node, a child or result array,   lookup of another prefix finds it at every
-a root entry or a host bucket           clock, also while a host route add moves other
-                                        host routes between buckets.
-An IPv6 host route and a trie route     The host route is the longer match. Each
-that covers its address                 command takes effect at its own clock, in
-                                        command order.
-Stage add and stage delete of one key   Each finds the staged version as the commands
-in one batch                            before it left it. An add then a delete leaves
-                                        the key absent, and no lookup sees it. A
-                                        delete then an add replaces the rule at the
-                                        next commit. A second delete returns not
-                                        found and a second add returns duplicate,
-                                        whatever the active version holds.
-A replace across a commit               A lookup in flight across the commit sees the
-                                        old rule or the new one, and always one of
-                                        them.
-Stage commands and a commit             A stage command accepted before the commit is
-                                        part of the version it activates. One accepted
-                                        after it changes the next staged version, which
-                                        starts as a copy of the new active one, and no
-                                        lookup sees it before the next commit.
-A commit with nothing staged            Completes ok and flips ``STATUS`` bit 3. No
-                                        result changes.
-A commit behind a stage add that moves  The commit takes effect after the add has
-rules                                   placed its rule, so the version it activates
-                                        holds the rule. Every rule of the tuple, moved
-                                        or not, matches at every clock.
-======================================  ==============================================
+The table gives the outcome wherever two requests can meet on one entry,
+tuple, packet, port or register. Where it says the order is free, either
+outcome can be seen and both are correct.
 
-Registers against lookups and commands
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
 
-A read and a write that are both waiting on the AXI4-Lite port are served in
-either order, so a read of ``CONTROL`` that overlaps a write of it returns the
-old or the new value.
-
-A new default action reaches every lookup transferred after the write
-response, and no result transferred before the write's address and data have
-both been accepted. A lookup in flight across the write can carry either
-action, and two such results can show the old and the new action in either
-order.
-
-A counter clear resets the counters ``LOOKUPS`` to ``CPL_INVALID`` only.
-``STATUS``, the default action, ``LAST_ERROR``, the route and ACL counts,
-``FREE_WORDS`` and ``LARGEST_CLASS`` keep their values. A command in flight
-at the clear is counted when its completion is transferred.
-
-A read of ``ROUTES_V4``, ``ROUTES_V6`` or ``HOST_ROUTES`` whose address is
-accepted after a route command's completion counts the command's effect, and
-one that meets the command in flight may count it or not. Likewise, a read of
-``STATUS`` after a commit's completion shows the new active version in bit 3.
-``ACL_V0`` and ``ACL_V1`` are exact once ``STATUS`` bits 2 and 4 read 0. Until
-then they can still count rules that the cleanup after a commit has yet to
-copy into the inactive version or free.
+   * - Requests that meet
+     - Outcome
+   * - Two route commands on one prefix, such as an add right behind a delete
+       of it, or two adds
+     - The second finds the table that the first left. A second add returns
+       duplicate and keeps the first next hop, an add behind a delete returns
+       ok, and a second delete returns not found.
+   * - A lookup of a prefix whose add or delete is in flight, also a delete
+       that collapses nodes
+     - The lookup sees the table before or after the command, within the
+       in-flight window above. While a delete collapses the nodes of a prefix,
+       a lookup of its addresses returns the deleted route or the longest
+       route that stays, and never a miss while such a route exists.
+   * - Route commands on prefixes that share a trie node, a child or result
+       array, a root entry or a host bucket
+     - Each command changes only its own prefix. A lookup of another prefix
+       finds it at every clock, also while a host route add moves other host
+       routes between buckets.
+   * - Two route commands in flight together whose changes a lookup reads at
+       different depths (a /0 add and then a /32 delete, for example)
+     - A lookup sees their effects in command order. It can see the first
+       without the second, but never the second without the first.
+   * - An IPv6 host route and a trie route that covers its address
+     - The host route is the longer match. Each command takes effect at its
+       own clock, in command order.
+   * - Commands on host routes that an add ahead of them is moving between
+       buckets
+     - A moved route is found at every clock. A delete of it finds it wherever
+       it now sits and returns ok, and an add of it returns duplicate.
+   * - A route add right behind a delete that frees the space it needs
+     - The add waits until the freed arrays have left quarantine, which takes
+       at most one lookup latency, and then uses the space. It does not answer
+       table full.
+   * - Deletes back to back that each shrink an array of the same size in one
+       bank
+     - Every delete returns ok and never table full, whatever the free space
+       of the bank.
+   * - Stage add and stage delete of one key in one batch
+     - Each finds the staged version as the commands before it left it. An add
+       then a delete leaves the key absent, and no lookup sees it. A delete
+       then an add replaces the rule at the next commit. A second delete
+       returns not found and a second add returns duplicate, whatever the
+       active version holds.
+   * - A replace across a commit
+     - A lookup in flight across the commit sees the old rule or the new one,
+       and always one of them.
+   * - Stage commands and a commit
+     - A stage command accepted before the commit is part of the version it
+       activates. One accepted after it changes the next staged version, which
+       starts as a copy of the new active one, and no lookup sees it before
+       the next commit.
+   * - A commit with nothing staged
+     - Completes ok and flips ``STATUS`` bit 3. No result changes.
+   * - A commit or a stage delete behind a stage add that moves rules
+     - The commit takes effect after the add has placed its rule, so the
+       version it activates holds the rule. A stage delete of a moved rule
+       finds it wherever it now sits. Every rule of the tuple, moved or not,
+       matches at every clock.
+   * - A stage add that finds both of its buckets and the stash of its tuple
+       full
+     - The add returns table full and changes nothing. Every rule of the
+       tuple, including those its search read, matches at every clock.
+   * - A stage command or a commit that arrives while cleanup runs
+     - It waits until cleanup has ended and then runs as usual. A read of
+       ``STATUS`` whose address is accepted in the clock of its completion or
+       later shows bit 4 at 0, unless a later commit has started a new
+       cleanup. Lookups in the meantime see the active version.
+   * - A stage add or delete with a new mask into a tuple whose last rule is
+       leaving it
+     - The command is invalid while any rule of the tuple is live in either
+       version, which includes a rule whose delete is staged but not yet
+       committed. Once the commit of the last delete has completed, or a rule
+       that was only ever staged has been deleted again, the next stage add
+       gives the tuple its new mask, also when it comes right behind that
+       commit.
+   * - A malformed ACL commit or stage packet while changes are staged
+     - It completes as invalid in its place and changes nothing. The active
+       version and ``STATUS`` bit 3 stay as they were, and the staged changes
+       wait for the next good commit.
+   * - Route and ACL commands in flight together
+     - The order inside the block is free. Completions follow the first
+       ordering rule above, and each table follows its own commands.
+   * - A command that arrives while the completion port is held off
+     - The block takes a few commands ahead of their completions (how many is
+       not specified) and then holds ``cmd_tready`` low for as long as
+       ``cpl_tready`` stays low. No command or completion is lost, and once
+       ``cpl_tready`` is high the completions leave in command order.
+   * - A malformed packet among good commands
+     - It completes as invalid in its place in command order. The beat after
+       its ``cmd_tlast`` starts a new packet, and the commands around it run
+       as usual.
+   * - Commands with equal tags, or lookups with equal tags
+     - Tags are returned unchanged and never checked, so equal tags are
+       allowed. Completions and results come back in order, which tells them
+       apart.
+   * - A lookup offered in a clock whose intake slot an update takes (a
+       forced bubble)
+     - ``req_ready`` is low in that clock, at most once in 32 clocks, and the
+       request is taken in a later clock. Its latency counts from its own
+       transfer.
+   * - Lookups offered while the result port is held off
+     - ``req_ready`` stays high until at least L results are in flight or
+       waiting, and then drops. From then on each result transferred lets one
+       more request in. No result is lost.
+   * - A lookup with an out-of-range VRF among other lookups
+     - It keeps its place in request order and has the same latency, with the
+       result given under "VRF range". It reads no table and changes no other
+       result.
+   * - An AXI4-Lite read and write in the same clock, or a read between a
+       write's address and data
+     - The order is free, so a read of ``CONTROL`` returns the old or the new
+       value.
+   * - A write to a read-only or unlisted address
+     - The write answers SLVERR and changes nothing. Reads around it return
+       what they would without the write.
+   * - A ``CONTROL`` write of a new default action while lookups are in
+       flight
+     - Every lookup transferred after the write response gets the new action,
+       and no result transferred before the write's address and data have both
+       been accepted has it. A lookup in flight across the write can carry
+       either action, and two such results can show the old and the new
+       action in either order.
+   * - A counter clear while commands are in flight
+     - A command in flight at the clear is counted when its completion is
+       transferred, after the clear.
+   * - A counter clear and a counted event or a counter read in one clock
+     - The clear takes effect in one clock, and the events and reads on each
+       side of it are given under "Counters".
+   * - A read of a counter or ``LAST_ERROR`` in the clock of a counted event
+     - Given under "Counters" by the lag of each counter and of
+       ``LAST_ERROR``.
+   * - A read of ``ROUTES_V4``, ``ROUTES_V6`` or ``HOST_ROUTES`` meeting a
+       route command
+     - A read whose address is accepted after the command's completion counts
+       its effect. One that meets the command in flight may count it or not.
+   * - A read of ``STATUS`` meeting an ACL commit
+     - A read whose address is accepted after the commit's completion shows
+       the new active version in bit 3. One that meets the commit in flight
+       may show either version.
+   * - A read of ``ACL_V0`` or ``ACL_V1`` meeting stage commands or a commit
+     - A read accepted after a commit's completion shows both versions at the
+       count of the version it activated, also while cleanup runs, because
+       the new staged version starts as a copy. A read that meets a stage
+       command in flight may count it or not. Both registers are exact once
+       ``STATUS`` bits 2 and 4 read 0.
+   * - A read of ``FREE_WORDS`` or ``LARGEST_CLASS`` meeting a route command
+     - The order is free while the command is in flight or ``STATUS`` bit 1
+       reads 1, and a read can show the bank before, after or part way through
+       the command. Once bit 1 reads 0, both registers are exact.
+   * - Reset while commands, lookups, completions or register accesses are in
+       flight
+     - Everything in flight is discarded with no completion, result or
+       response, and the tables are cleared whatever a cut command had
+       written. A packet cut by the reset is dropped, and the first beat after
+       initialization is beat 0 of a new packet.
+   * - A write whose address or data alone had been taken when reset came
+     - The half-taken write is dropped and never pairs with a later write.
+   * - A transfer presented in the first clock after reset
+     - Given under "Reset and initialization". Nothing presented then is
+       lost.
 
 Registers
 ---------
@@ -570,14 +678,17 @@ comes before its command's completion, so a read accepted in the clock of the
 completion or later counts it. ``LAST_ERROR`` changes with ``CPL_*``, and a
 read sees it with no lag.
 
-A counter clear takes effect in clock *x*, the clock after the later of the
-``CONTROL`` write's address and data transfers. Events of clock *x* and
-earlier are dropped, and events of every later clock are counted. A read whose
-address is accepted in clock *x* or later returns the cleared counts. Note that
-this puts a lookup accepted in clock *x* before the clear, while a malformed
-packet whose last beat is transferred in clock *x* is counted after it (its
-event clock is *x* + 1 or later). A counter clear leaves ``LAST_ERROR`` alone,
-and only reset clears it.
+A counter clear resets the counters from ``LOOKUPS`` to ``CPL_INVALID`` and
+nothing else. ``STATUS``, ``CONTROL``, ``LAST_ERROR``, the route and ACL
+counts, ``FREE_WORDS`` and ``LARGEST_CLASS`` keep their values, and only reset
+clears ``LAST_ERROR``. The clear takes effect in clock *x*, the clock after the
+later of the ``CONTROL`` write's address and data transfers. Events of clock
+*x* and earlier are dropped, and events of every later clock are counted. A
+read whose address is accepted in clock *x* or later returns the cleared
+counts, and one accepted earlier returns the counts from before the clear.
+Note that this puts a lookup accepted in clock *x* before the clear, while a
+malformed packet whose last beat is transferred in clock *x* is counted after
+it (its event clock is *x* + 1 or later).
 
 Occupancy
 ~~~~~~~~~

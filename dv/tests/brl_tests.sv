@@ -533,6 +533,7 @@ module brl_tests;
   `include "brl_tests_regs.svh"
   `include "brl_tests_order.svh"
   `include "brl_tests_stage.svh"
+  `include "brl_tests_meet.svh"
 
   endclass
 
@@ -657,6 +658,12 @@ module brl_tests;
   `BRL_TEST(order_commit_in_chain)
   `BRL_TEST(order_registers)
   `BRL_TEST(stage_deep_copy)
+  `BRL_TEST(meet_host_moved)
+  `BRL_TEST(meet_mask_change)
+  `BRL_TEST(meet_bad_commit)
+  `BRL_TEST(meet_read_clear)
+  `BRL_TEST(meet_delete_reserve)
+  `BRL_TEST(meet_cleanup_wait)
 
 `undef BRL_TEST
 
