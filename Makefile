@@ -50,8 +50,9 @@ test:
 
 # Top-level tests on the synthesis macro grid
 # The tests are those that load the banks most, plus the hazard tests, which
-# give the update engines a read and a write of one bank in consecutive clocks.
-MACRO_TESTS ?= $(filter route_% acl_% race_% reset_% hazard_% latency_throughput \
+# give the update engines a read and a write of one bank in consecutive clocks,
+# and the tests of requests that meet on one entry.
+MACRO_TESTS ?= $(filter route_% acl_% race_% reset_% hazard_% meet_% latency_throughput \
 	cpl_backlog reg_reads_busy cmd_long_packets,$(TOP_TESTS))
 
 test-macros:
