@@ -872,12 +872,11 @@ worst slack into and out of its macros. Only the large build has such banks
 (L4 to L7, L10, L11, the four result lanes and the two host ways), and no
 register has been added around a bank for this rule.
 
-The large-build figures in the README ("Measured results"), where all of these
-banks keep the margin, come from sources before the child address was counted
-in the read cycle. That change puts a masked popcount and a 17-bit add behind
-the macro outputs of L4 to L7, L10 and L11, so the margin out of those banks
-is not shown for the current sources until ``make synth BUILD=large`` is run
-again.
+In the large build every one of these banks keeps the margin with the child
+address counted in the read cycle, which puts a masked popcount and a 17-bit
+add behind the macro outputs of L4 to L7, L10 and L11. The least slack out of
+the macros is 1,113 ps (L7) and into them 1,282 ps (L7), in ``make synth
+BUILD=large`` (figures in the README's "Measured results").
 
 The reset removal slack of ``make synth`` is taken with an ideal clock and
 will change with the skew of a real clock tree, which only the units laid out
