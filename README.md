@@ -86,7 +86,7 @@ named after its test and seed (`route_random@17`), and its logs go in
 `build/<build>/logs/seed<n>/`. A test listed in `dv/tests/known_issues.txt`
 may fail without failing the run, and none is listed now.
 
-`make test-macros` runs 32 top-level tests of the small build on the SRAM
+`make test-macros` runs 38 top-level tests of the small build on the SRAM
 macro grid that synthesis builds, where the other simulations use a plain
 array. Its count line is `test-small-macros`, and a failure fails CI like any
 other test. The microarchitecture notes explain the choice of tests under
@@ -130,11 +130,11 @@ from the current sources. These come from older ones:
 | Cells, large build | none | 410,436 cells and 1,548 SRAM macros (brl_acl_probe 175,652, brl_lpm_pipe 101,370, brl_acl_upd 84,907, brl_lpm_upd 23,979, brl_alloc 13,510, brl_cmd 7,098, brl_key 3,792, glue 128), 507,684 after 97,248 buffers | `make synth BUILD=large` (79 min) |
 | Setup slack at 400 MHz, slow corner, large build | no negative slack | +768 ps on clocked paths after buffering (`cpl_tready` into the completion counters), reset recovery +2,220 ps and removal +49 ps | `make synth BUILD=large` |
 | Slack at banks of more than 32 macros, large build | at least 500 ps into and out of the macros, before placement | all 12 banks meet. Into the macros from +1,282 ps (level 7) to +1,683 ps (host way 0), and out of them from +1,113 ps (level 7) to +1,866 ps (result lane 0) | `make synth BUILD=large` |
-| Small build on other seeds | every test passes | all 20 tests of that time pass at seeds 1 to 8, 11 and 17 on one compile (201 passed with `hash_columns`). One seed's tests take 82 to 303 s of simulation in all | `make test BUILD=small EXTRA_SEEDS="1 2 3 4 5 6 7 8 17"` |
-| Large build on other seeds | every test passes | the 21 tests of that time pass at seeds 1 to 5 | `make test BUILD=large SEED=n` |
+| Small build on other seeds | every test passes | all 62 top-level and 9 unit tests pass at seeds 1 to 5 and 11 on one compile (427 passed with `hash_columns`). One seed's tests take 97 to 113 s of simulation | `make test BUILD=small EXTRA_SEEDS="1 2 3 4 5"` |
+| Large build on other seeds | every test passes | all 71 tests pass at seeds 1, 2 and 3 on one compile (214 passed with `hash_columns`) | `make test BUILD=large SEED=1 EXTRA_SEEDS="2 3"` |
 | Line and branch coverage | 90% each | 98.8% of lines (2,397 of 2,425) and 98.9% of branches (728 of 736), with 55 of 55 cover points hit | `make coverage` |
 | Simulation speed, large build, 90% lookups | 20,000 clocks per second | 20,107 (`route_random` in the last CI run, with three layout runs beside it), 20,410 and 28,814 in earlier CI runs and 21,378 (`route_random` in `make perf`). Long tests 22,017 (`cap_acl`), 24,061 (`perf_acl_load`) and 25,964 (`cap_host`) | every test prints it (`make test`, `make perf`) |
-| Top-level tests on the SRAM macro grid, small build | every test passes | all 32 pass at seeds 11 and 17 in CI. On older sources the 29 other than the hazard tests also passed at seeds 1, 2 and 3 | `make test-macros`, `make test-builds` |
+| Top-level tests on the SRAM macro grid, small build | every test passes | all 38 pass at seeds 11 and 17 in CI, and at seeds 1, 2 and 3 (115 passed with `hash_columns`) | `make test-builds`, `make test-macros SEED=1 EXTRA_SEEDS="2 3"` |
 | CI wall-clock time | about 30 minutes with coverage, formal and mutants (10 minutes for lint, test and elab alone) | 1,132 s (19 min) for all six targets on a clean clone with an empty HOME, with three layout runs and a synthesis beside it, of which `make test-builds` took 769 s (131 small runs at seeds 11 and 17, 66 large, 65 on the macro grid) | `.ci/run` |
 
 Cells per unit in the small build, before buffering:
