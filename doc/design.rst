@@ -1482,17 +1482,19 @@ while the other simulations use a plain array. ``make test-macros`` compiles
 the small build's testbench with ``BRL_SYNTH_MACROS`` and the macro models of
 ``dv/macros`` in ``build/small-macros``, so that the tile multiplexers and
 macro shapes that synthesis builds carry real traffic. It runs all route,
-ACL, race, reset and hazard tests, with ``latency_throughput``,
-``cpl_backlog``, ``reg_reads_busy`` and ``cmd_long_packets``.
+ACL, race, reset, hazard and meeting (``meet_*``) tests, with
+``latency_throughput``, ``cpl_backlog``, ``reg_reads_busy`` and
+``cmd_long_packets``.
 
 We picked the tests that make the most macro accesses per second of
 simulation. At seed 11 these make over 300,000 per CPU second, where the other
 12 CI tests of that time (mostly register and port tests) made under 150,000.
 The accesses were counted in one run of the 41 CI tests of that time on the
 grid, with a counter bound to ``brl_ram_1rw`` for that run only, and all 41
-passed there. The hazard tests were added later and were not counted. They
-run on the grid because they give the update engines a read and a write of
-one bank in consecutive clocks.
+passed there. The hazard and meeting tests were added later and were not counted. The
+hazard tests run on the grid because they give the update engines a read and
+a write of one bank in consecutive clocks, and the meeting tests because they
+put two requests on one entry.
 
 The compile is most of the cost. In ``make test-builds JOBS=4`` the grid
 compile took 504 s beside 510 s (small) and 539 s (large), each at two jobs
