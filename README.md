@@ -115,16 +115,16 @@ from the current sources. These come from older ones:
 | Throughput, both engines saturated | at least 31 per 32 clocks | worst 32-clock window 31, and 7,963 results in 8,173 clocks (small) and in 8,171 (large) | `latency_throughput` (`make test`) |
 | Route command at 90% lookups | at most 400 clocks on a 100K-prefix table | mean 133.0 clocks per add (106 adds) and 136.5 per delete (94 deletes) on the loaded table of 79,872 IPv4 and 20,128 IPv6 prefixes. 1,000 commands back to back complete 128.4 clocks apart. The load took 131.4 clocks per prefix with no table full | `perf_route_mix` (`make perf`, large build, 18 min) |
 | Route command at 100% lookups | none | mean 390.6 clocks (small) and 393.4 (large) over 114 commands | `latency_throughput` (`make test`) |
-| ACL insert at 50% load, 90% lookups | at most 200 clocks | mean 34.7 clocks over 1,638 inserts from 45% to 50% load (large), and 35.4, 35.5 and 35.4 at seeds 1, 2 and 3. 95.4 over 204 inserts (small). 24.6 (small) and 29.5 (large) in the unit test | `perf_acl_load` (`make perf`), `unit_acl_upd` (`make test`) |
+| ACL insert at 50% load, 90% lookups | at most 200 clocks | mean 34.5 clocks over 1,638 inserts from 45% to 50% load (large), and 35.7, 35.2 and 35.2 at seeds 1, 2 and 3. 94.8 over 204 inserts (small). 24.6 (small) and 29.5 (large) in the unit test | `perf_acl_load` (`make perf`), `unit_acl_upd` (`make test`) |
 | ACL command after a commit | none | accepted 5 clocks after the commit completes, after batches of 16, 200 and 1,000 adds, and completed 408, 4,909 and 22,706 clocks later, behind the cleanup | `perf_acl_load` (`make perf`, large build, 72 s) |
-| ACL capacity | 16K rules | 16,384 rules over 16 tuples with no table full, and every rule matches (seeds 11, 1, 2 and 3) | `cap_acl` (`make perf`, large build, 39 s) |
-| Host route capacity | 64K IPv6 /128 | 65,536 host routes with no table full, and every one matches (seeds 11, 1, 2 and 3) | `cap_host` (`make perf`, large build, 4 min) |
+| ACL capacity | 16K rules | 16,384 rules over 16 tuples with no table full, and every rule matches (seeds 11, 1, 2 and 3) | `cap_acl` (`make perf`, large build, 39 to 111 s) |
+| Host route capacity | 64K IPv6 /128 | 65,536 host routes with no table full, and every one matches (seeds 11, 1, 2 and 3) | `cap_host` (`make perf`, large build, 4 to 11 min) |
 | Route capacity | 256K IPv4 and 64K IPv6 | 262,144 IPv4 prefixes of the realistic mix and 65,536 IPv6 /48s, each alone in its level-11 node, added in random order with no table full, and all 327,680 match | `cap_routes` (`make perf`, large build, 57 min) |
 | Route capacity, /48s first | 256K IPv4 and 64K IPv6 | 65,536 lone IPv6 /48s, then 262,144 IPv4 prefixes, with no table full, and every prefix matches | `cap_v6_48` (`make perf`, large build, 64 min) |
 | Rotated fill, small build | no table full | 16,384 /24s in rotation over 1,024 nodes with no table full | `rotated_fill` (`make perf`, 4 min) |
 | Route flap, small build | no table full, no lost words | 20,000 add and delete pairs at 85.6 clocks per command, with no table full and free words per bank unchanged | `route_flap` (`make perf`, 6 min) |
 | Route churn, small build | no leak | first table full at 5,451 of 32,768 result slots (16.6%), and every word is free again once the table is emptied | `route_churn` (`make perf`, 6 min) |
-| Small build's long tests at seed 3 | as for seed 11 | all four pass. `route_flap` takes 83.7 clocks per command with no table full and free words unchanged, `rotated_fill` has no table full, `route_churn` reaches its first table full at 5,412 of 32,768 result slots (16.5%) with no leak, and `perf_acl_load` takes 95.7 clocks over 204 inserts | `make perf PERF_LARGE= SEED=3` |
+| Small build's long tests at seed 3 | as for seed 11 | all four pass. `route_flap` takes 85.7 clocks per command with no table full and free words unchanged, `rotated_fill` has no table full, `route_churn` reaches its first table full at 5,412 of 32,768 result slots (16.5%) with no leak, and `perf_acl_load` takes 95.3 clocks over 204 inserts | `make perf PERF_LARGE= SEED=3` (4 min) |
 | Cells, small build | about 190K, per unit below | 181,622 cells and 143 SRAM macros, 214,039 after 32,417 buffers | `make synth BUILD=small` |
 | Setup slack at 400 MHz, slow corner, small build | no negative slack | +897 ps on clocked paths after buffering, reset recovery +2,220 ps and removal +56 ps | `make synth BUILD=small` |
 | Cells, large build | none | 410,436 cells and 1,548 SRAM macros (brl_acl_probe 175,652, brl_lpm_pipe 101,370, brl_acl_upd 84,907, brl_lpm_upd 23,979, brl_alloc 13,510, brl_cmd 7,098, brl_key 3,792, glue 128), 507,684 after 97,248 buffers | `make synth BUILD=large` (79 min) |
