@@ -1,9 +1,9 @@
 // Array allocator of the node banks and the result bank. Every bank is cut
-// into pages of 32 granules, and each page with free room sits on the bank
-// list for the longest free run in its free map. An allocation takes the head
-// page of the smallest class that fits, and a release sets its bits in the map,
-// which merges free neighbours by construction. Freed arrays wait out a full
-// lookup latency in a quarantine FIFO before they reach a map.
+// into pages of 32 granules, and a page with free room sits on the list of the
+// longest free run in its free map. An allocation takes the head page of the
+// smallest class that fits, and a release sets its bits in the map, which
+// merges free neighbours by construction. Freed arrays wait out a full lookup
+// latency in a quarantine FIFO before they reach a map.
 module brl_alloc
   import brl_pkg::*;
 (
@@ -58,7 +58,7 @@ module brl_alloc
   localparam int TOTAL_PAGES = BANK_FIRST_PAGE[ALLOC_BANKS-1] + LAST_BANK_PAGES;
   localparam int PAGE_W = $clog2(TOTAL_PAGES);
 
-  // The delete reserve takes the first pages of each bank
+  // Reserve pages at each bank start
   localparam int NODE_RESERVE = MAX_CHILD_ARRAY * (MAX_CHILD_ARRAY - 1) / 2;
   localparam int RES_RESERVE = MAX_RES_ARRAY * (MAX_RES_ARRAY - 1) / 2;
   localparam int NODE_RESERVE_PAGES = (NODE_RESERVE + PAGE_GRANULES - 1) / PAGE_GRANULES;
@@ -70,7 +70,7 @@ module brl_alloc
   } link_t;
 
   typedef struct packed {
-    logic [OFFSET_W-1:0]      longest_pos;
+    logic [OFFSET_W-1:0]      longest_position;
     logic [PAGE_GRANULES-1:0] free_map;
   } page_map_t;
 
@@ -113,20 +113,20 @@ module brl_alloc
 
   // Page under work
   logic        [       PAGE_W-1:0] page_q;
-  logic        [     OFFSET_W-1:0] pos_q;
+  logic        [     OFFSET_W-1:0] position_q;
   logic        [PAGE_GRANULES-1:0] map_q;
-  link_t                           prev_q;
+  link_t                           previous_q;
   link_t                           next_q;
   logic        [       PAGE_W-1:0] head_page_q;
   logic        [      CLASS_W-1:0] class_old_q;
   logic        [     OFFSET_W-1:0] new_index_q;
   logic        [      CLASS_W-1:0] run_longest;
-  logic        [     OFFSET_W-1:0] run_pos;
+  logic        [     OFFSET_W-1:0] run_position;
   logic        [PAGE_GRANULES-1:0] span_mask;
   logic                            moving;
 
   // Bank state
-  logic        [PAGE_GRANULES-1:0] class_vec;
+  logic        [PAGE_GRANULES-1:0] class_nonempty;
   logic        [      FRESH_W-1:0] fresh;
   logic                            fresh_left;
   logic        [       PAGE_W-1:0] first_page;
@@ -143,7 +143,7 @@ module brl_alloc
   logic        [ ALLOC_BANK_W-1:0] init_bank_q;
   logic        [     OFFSET_W-1:0] init_index_q;
   logic                            init_map_write;
-  logic        [     OFFSET_W-1:0] init_longest_pos;
+  logic        [     OFFSET_W-1:0] init_longest_position;
   logic        [PAGE_GRANULES-1:0] init_free_map;
   logic                            init_link;
   logic        [     OFFSET_W-1:0] init_class;
@@ -159,11 +159,11 @@ module brl_alloc
   logic        [       PAGE_W-1:0] next_addr;
   link_t                           next_wdata;
   link_t                           next_rdata;
-  logic                            prev_en;
-  logic                            prev_we;
-  logic        [       PAGE_W-1:0] prev_addr;
-  link_t                           prev_wdata;
-  link_t                           prev_rdata;
+  logic                            previous_en;
+  logic                            previous_we;
+  logic        [       PAGE_W-1:0] previous_addr;
+  link_t                           previous_wdata;
+  link_t                           previous_rdata;
   logic                            head_en;
   logic                            head_we;
   logic        [      HEAD_AW-1:0] head_addr;
@@ -180,10 +180,10 @@ module brl_alloc
 
   // Quarantine FIFO
   logic                            free_accept;
-  // The quarantine flag of the head is spent inside the quarantine
-  /* verilator lint_off UNUSEDSIGNAL */
+  // verilator lint_off UNUSEDSIGNAL
+  // The quarantine flag of the head is spent inside the quarantine.
   alloc_free_t                     head_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // verilator lint_on UNUSEDSIGNAL
   logic                            fifo_empty;
   logic                            fifo_full;
   logic                            head_ripe;
@@ -193,7 +193,7 @@ module brl_alloc
     return HEAD_AW'(bank_index) * HEAD_AW'(PAGE_GRANULES) + HEAD_AW'(index);
   endfunction
 
-  // Granules below a bound, 0 to 32
+  // Granules below a bound
   function automatic logic [PAGE_GRANULES-1:0] below(input logic [OFFSET_W:0] bound);
     logic [PAGE_GRANULES-1:0] bits;
     for (int i = 0; i < PAGE_GRANULES; i++) begin
@@ -248,7 +248,7 @@ module brl_alloc
   // Smallest fitting class
   always_comb begin
     for (int i = 0; i < PAGE_GRANULES; i++) begin
-      fit[i] = class_vec[i] && (ALLOC_SIZE_W + 1)'(i) >= (ALLOC_SIZE_W + 1)'(size) - 1'b1;
+      fit[i] = class_nonempty[i] && (ALLOC_SIZE_W + 1)'(i) >= (ALLOC_SIZE_W + 1)'(size) - 1'b1;
     end
     fit_found = |fit;
     fit_index = '0;
@@ -263,19 +263,19 @@ module brl_alloc
   assign reserve_try = req_q.for_delete && !fallback_q
       && int'(req_q.size) < (bank == ALLOC_BANK_W'(RES_BANK) ? MAX_RES_ARRAY : MAX_CHILD_ARRAY);
 
-  // Longest run of the map, two clocks after it enters
+  // Longest free run, two clocks after the map
   brl_alloc_run u_run (
-      .clk          (clk),
-      .free_map     (map_q),
-      .longest_q    (run_longest),
-      .longest_pos_q(run_pos)
+      .clk               (clk),
+      .free_map          (map_q),
+      .longest_q         (run_longest),
+      .longest_position_q(run_position)
   );
 
   // Granules of the array
   assign span_mask = below(
-      (OFFSET_W + 1)'(pos_q) + (OFFSET_W + 1)'(size)
+      (OFFSET_W + 1)'(position_q) + (OFFSET_W + 1)'(size)
   ) & ~below(
-      (OFFSET_W + 1)'(pos_q)
+      (OFFSET_W + 1)'(position_q)
   );
   assign moving = run_longest != class_old_q;
 
@@ -285,56 +285,56 @@ module brl_alloc
   assign alloc_busy = req_pending_q || !fifo_empty || (state_q != ST_IDLE && state_q != ST_INIT);
 
   always_comb begin
-    state_d       = state_q;
-    release_start = 1'b0;
-    respond       = 1'b0;
-    response      = '0;
-    fresh_take    = 1'b0;
-    class_set     = 1'b0;
-    class_clear   = 1'b0;
-    class_index   = '0;
+    state_d        = state_q;
+    release_start  = 1'b0;
+    respond        = 1'b0;
+    response       = '0;
+    fresh_take     = 1'b0;
+    class_set      = 1'b0;
+    class_clear    = 1'b0;
+    class_index    = '0;
 
-    map_en        = 1'b0;
-    map_we        = 1'b0;
-    map_addr      = page_q;
-    map_wdata     = '{longest_pos: run_pos, free_map: map_q};
-    next_en       = 1'b0;
-    next_we       = 1'b0;
-    next_addr     = page_q;
-    next_wdata    = next_q;
-    prev_en       = 1'b0;
-    prev_we       = 1'b0;
-    prev_addr     = page_q;
-    prev_wdata    = prev_q;
-    head_en       = 1'b0;
-    head_we       = 1'b0;
-    head_addr     = class_addr(bank, class_old_q[OFFSET_W-1:0] - 1'b1);
-    head_wdata    = next_q.page;
+    map_en         = 1'b0;
+    map_we         = 1'b0;
+    map_addr       = page_q;
+    map_wdata      = '{longest_position: run_position, free_map: map_q};
+    next_en        = 1'b0;
+    next_we        = 1'b0;
+    next_addr      = page_q;
+    next_wdata     = next_q;
+    previous_en    = 1'b0;
+    previous_we    = 1'b0;
+    previous_addr  = page_q;
+    previous_wdata = previous_q;
+    head_en        = 1'b0;
+    head_we        = 1'b0;
+    head_addr      = class_addr(bank, class_old_q[OFFSET_W-1:0] - 1'b1);
+    head_wdata     = next_q.page;
 
     unique case (state_q)
       ST_INIT: begin
         map_addr = first_page + PAGE_W'(init_index_q);
         map_en = init_map_write;
         map_we = 1'b1;
-        map_wdata.longest_pos = init_longest_pos;
+        map_wdata.longest_position = init_longest_position;
         map_wdata.free_map = init_free_map;
 
-        // The short last page goes on the list of its free run
+        // Short last page onto its list
         if (init_link) begin
-          class_set   = 1'b1;
-          class_index = init_class;
-          head_en     = 1'b1;
-          head_we     = 1'b1;
-          head_addr   = class_addr(bank, class_index);
-          head_wdata  = map_addr;
-          next_en     = 1'b1;
-          next_we     = 1'b1;
-          next_addr   = map_addr;
-          next_wdata  = '0;
-          prev_en     = 1'b1;
-          prev_we     = 1'b1;
-          prev_addr   = map_addr;
-          prev_wdata  = '0;
+          class_set      = 1'b1;
+          class_index    = init_class;
+          head_en        = 1'b1;
+          head_we        = 1'b1;
+          head_addr      = class_addr(bank, class_index);
+          head_wdata     = map_addr;
+          next_en        = 1'b1;
+          next_we        = 1'b1;
+          next_addr      = map_addr;
+          next_wdata     = '0;
+          previous_en    = 1'b1;
+          previous_we    = 1'b1;
+          previous_addr  = map_addr;
+          previous_wdata = '0;
         end
 
         if (int'(init_bank_q) == ALLOC_BANKS - 1 && init_index_q == '1) begin
@@ -382,7 +382,7 @@ module brl_alloc
         end
       end
 
-      // Releases go on while an allocation waits for the quarantine
+      // Release ripe heads while waiting
       ST_WAIT: begin
         if (head_ripe) begin
           release_start = 1'b1;
@@ -414,8 +414,8 @@ module brl_alloc
         map_en = 1'b1;
         next_addr = map_addr;
         next_en = 1'b1;
-        prev_addr = map_addr;
-        prev_en = 1'b1;
+        previous_addr = map_addr;
+        previous_en = 1'b1;
         state_d = ST_PAGE_DATA;
       end
 
@@ -427,7 +427,7 @@ module brl_alloc
         if (!release_q) begin
           respond = 1'b1;
           response.ok = 1'b1;
-          response.ptr = {LOCAL_PAGE_W'(page_q - first_page), pos_q};
+          response.ptr = {LOCAL_PAGE_W'(page_q - first_page), position_q};
         end
         state_d = ST_RUN_OLD;
       end
@@ -444,19 +444,19 @@ module brl_alloc
         map_en = 1'b1;
         map_we = 1'b1;
         if (moving && class_old_q != '0) begin
-          if (prev_q.valid) begin
+          if (previous_q.valid) begin
             next_en   = 1'b1;
             next_we   = 1'b1;
-            next_addr = prev_q.page;
+            next_addr = previous_q.page;
           end else begin
             head_en     = 1'b1;
             head_we     = 1'b1;
             class_clear = !next_q.valid;
             class_index = class_old_q[OFFSET_W-1:0] - 1'b1;
           end
-          prev_en   = next_q.valid;
-          prev_we   = 1'b1;
-          prev_addr = next_q.page;
+          previous_en   = next_q.valid;
+          previous_we   = 1'b1;
+          previous_addr = next_q.page;
         end
         if (moving && run_longest != '0) begin
           state_d = ST_LINK_READ;
@@ -472,19 +472,19 @@ module brl_alloc
       end
 
       ST_LINK_WRITE: begin
-        class_set   = 1'b1;
-        class_index = new_index_q;
-        head_en     = 1'b1;
-        head_we     = 1'b1;
-        head_addr   = class_addr(bank, class_index);
-        head_wdata  = page_q;
-        next_en     = 1'b1;
-        next_we     = 1'b1;
-        next_wdata  = '{valid: class_vec[class_index], page: head_rdata};
-        prev_en     = 1'b1;
-        prev_we     = 1'b1;
-        prev_wdata  = '0;
-        if (class_vec[class_index]) begin
+        class_set      = 1'b1;
+        class_index    = new_index_q;
+        head_en        = 1'b1;
+        head_we        = 1'b1;
+        head_addr      = class_addr(bank, class_index);
+        head_wdata     = page_q;
+        next_en        = 1'b1;
+        next_we        = 1'b1;
+        next_wdata     = '{valid: class_nonempty[class_index], page: head_rdata};
+        previous_en    = 1'b1;
+        previous_we    = 1'b1;
+        previous_wdata = '0;
+        if (class_nonempty[class_index]) begin
           state_d = ST_LINK_BACK;
         end else begin
           state_d = req_pending_q ? ST_SELECT : ST_IDLE;
@@ -492,11 +492,11 @@ module brl_alloc
       end
 
       ST_LINK_BACK: begin
-        prev_en    = 1'b1;
-        prev_we    = 1'b1;
-        prev_addr  = head_page_q;
-        prev_wdata = '{valid: 1'b1, page: page_q};
-        state_d    = req_pending_q ? ST_SELECT : ST_IDLE;
+        previous_en    = 1'b1;
+        previous_we    = 1'b1;
+        previous_addr  = head_page_q;
+        previous_wdata = '{valid: 1'b1, page: page_q};
+        state_d        = req_pending_q ? ST_SELECT : ST_IDLE;
       end
 
       default: state_d = ST_IDLE;
@@ -558,18 +558,18 @@ module brl_alloc
       class_old_q <= fresh_take ? '0 : CLASS_W'(fit_index) + 1'b1;
       page_q      <= first_page + PAGE_W'(fresh);
       map_q       <= '1;
-      pos_q       <= '0;
+      position_q  <= '0;
     end
     if (state_q == ST_PAGE_READ) begin
-      page_q <= map_addr;
-      pos_q  <= release_ptr_q[OFFSET_W-1:0];
+      page_q     <= map_addr;
+      position_q <= release_ptr_q[OFFSET_W-1:0];
     end
     if (state_q == ST_PAGE_DATA) begin
-      map_q  <= map_rdata.free_map;
-      prev_q <= prev_rdata;
-      next_q <= next_rdata;
+      map_q      <= map_rdata.free_map;
+      previous_q <= previous_rdata;
+      next_q     <= next_rdata;
       if (!release_q) begin
-        pos_q <= map_rdata.longest_pos;
+        position_q <= map_rdata.longest_position;
       end
     end
     if (state_q == ST_MASK) begin
@@ -602,7 +602,7 @@ module brl_alloc
       .class_clear            (class_clear),
       .class_index            (class_index),
       .fresh_take             (fresh_take),
-      .class_vec              (class_vec),
+      .class_nonempty         (class_nonempty),
       .fresh                  (fresh),
       .fresh_left             (fresh_left),
       .take_valid             (count_take),
@@ -617,25 +617,25 @@ module brl_alloc
 
   // Delete reserve and initialization pass
   brl_alloc_reserve u_reserve (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .init            (state_q == ST_INIT),
-      .init_bank_q     (init_bank_q),
-      .init_index_q    (init_index_q),
-      .init_map_write  (init_map_write),
-      .init_longest_pos(init_longest_pos),
-      .init_free_map   (init_free_map),
-      .init_link       (init_link),
-      .init_class      (init_class),
-      .bank            (bank),
-      .size            (size),
-      .take_read       (state_q == ST_RESERVE_READ),
-      .take            (state_q == ST_RESERVE_TAKE),
-      .refill_read     (state_q == ST_REFILL_READ),
-      .refill          (state_q == ST_REFILL),
-      .refill_ptr      (release_ptr_q),
-      .reserve_valid   (reserve_valid),
-      .reserve_ptr     (reserve_ptr)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .init                 (state_q == ST_INIT),
+      .init_bank_q          (init_bank_q),
+      .init_index_q         (init_index_q),
+      .init_map_write       (init_map_write),
+      .init_longest_position(init_longest_position),
+      .init_free_map        (init_free_map),
+      .init_link            (init_link),
+      .init_class           (init_class),
+      .bank                 (bank),
+      .size                 (size),
+      .take_read            (state_q == ST_RESERVE_READ),
+      .take                 (state_q == ST_RESERVE_TAKE),
+      .refill_read          (state_q == ST_REFILL_READ),
+      .refill               (state_q == ST_REFILL),
+      .refill_ptr           (release_ptr_q),
+      .reserve_valid        (reserve_valid),
+      .reserve_ptr          (reserve_ptr)
   );
 
   // Page and list RAMs
@@ -666,13 +666,13 @@ module brl_alloc
   brl_ram_1rw #(
       .DEPTH(TOTAL_PAGES),
       .WIDTH($bits(link_t))
-  ) u_prev_ram (
+  ) u_previous_ram (
       .clk  (clk),
-      .en   (prev_en),
-      .we   (prev_we),
-      .addr (prev_addr),
-      .wdata(prev_wdata),
-      .rdata(prev_rdata)
+      .en   (previous_en),
+      .we   (previous_we),
+      .addr (previous_addr),
+      .wdata(previous_wdata),
+      .rdata(previous_rdata)
   );
 
   brl_ram_1rw #(

@@ -16,7 +16,7 @@ module brl_alloc_bank
     input  logic                     class_clear,
     input  logic [     OFFSET_W-1:0] class_index,
     input  logic                     fresh_take,
-    output logic [PAGE_GRANULES-1:0] class_vec,
+    output logic [PAGE_GRANULES-1:0] class_nonempty,
     output logic [      FRESH_W-1:0] fresh,
     output logic                     fresh_left,
 
@@ -38,25 +38,25 @@ module brl_alloc_bank
     return bank_index == RES_BANK ? RES_WORDS * RES_LANES : LEVEL_DEPTH[bank_index%NUM_LEVELS];
   endfunction
 
-  logic [PAGE_GRANULES-1:0] class_vec_q    [ALLOC_BANKS];
-  logic [      CLASS_W-1:0] largest_q      [ALLOC_BANKS];
-  logic [      FRESH_W-1:0] fresh_pages    [ALLOC_BANKS];
-  logic [       FREE_W-1:0] free_counts    [ALLOC_BANKS];
-  logic [PAGE_GRANULES-1:0] class_vec_next;
+  logic [PAGE_GRANULES-1:0] class_nonempty_q    [ALLOC_BANKS];
+  logic [      CLASS_W-1:0] largest_q           [ALLOC_BANKS];
+  logic [      FRESH_W-1:0] fresh_pages         [ALLOC_BANKS];
+  logic [       FREE_W-1:0] free_counts         [ALLOC_BANKS];
+  logic [PAGE_GRANULES-1:0] class_nonempty_next;
   logic [      FRESH_W-1:0] fresh_end;
   logic [      FRESH_W-1:0] fresh_next;
   logic [      CLASS_W-1:0] largest_next;
 
   // Bank under work
   always_comb begin
-    class_vec = '0;
-    fresh     = '0;
-    fresh_end = '0;
+    class_nonempty = '0;
+    fresh          = '0;
+    fresh_end      = '0;
     for (int b = 0; b < ALLOC_BANKS; b++) begin
       if (int'(bank) == b) begin
-        class_vec = class_vec_q[b];
-        fresh     = fresh_pages[b];
-        fresh_end = FRESH_W'(bank_granules(b) / PAGE_GRANULES);
+        class_nonempty = class_nonempty_q[b];
+        fresh          = fresh_pages[b];
+        fresh_end      = FRESH_W'(bank_granules(b) / PAGE_GRANULES);
       end
     end
   end
@@ -66,16 +66,16 @@ module brl_alloc_bank
 
   // Next lists and largest class
   always_comb begin
-    class_vec_next = class_vec;
+    class_nonempty_next = class_nonempty;
     if (class_set) begin
-      class_vec_next[class_index] = 1'b1;
+      class_nonempty_next[class_index] = 1'b1;
     end
     if (class_clear) begin
-      class_vec_next[class_index] = 1'b0;
+      class_nonempty_next[class_index] = 1'b0;
     end
     largest_next = '0;
     for (int i = 0; i < PAGE_GRANULES; i++) begin
-      if (class_vec_next[i]) begin
+      if (class_nonempty_next[i]) begin
         largest_next = CLASS_W'(i + 1);
       end
     end
@@ -92,13 +92,13 @@ module brl_alloc_bank
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        class_vec_q[b] <= '0;
-        bank_fresh_q   <= BANK_FRESH_W'(b == RES_BANK ? RES_FIRST_FRESH : NODE_FIRST_FRESH);
-        largest_q[b]   <= CLASS_W'(PAGE_GRANULES);
+        class_nonempty_q[b] <= '0;
+        bank_fresh_q        <= BANK_FRESH_W'(b == RES_BANK ? RES_FIRST_FRESH : NODE_FIRST_FRESH);
+        largest_q[b]        <= CLASS_W'(PAGE_GRANULES);
       end else if (int'(bank) == b && (class_set || class_clear || fresh_take)) begin
-        class_vec_q[b] <= class_vec_next;
-        bank_fresh_q   <= BANK_FRESH_W'(fresh_next);
-        largest_q[b]   <= largest_next;
+        class_nonempty_q[b] <= class_nonempty_next;
+        bank_fresh_q        <= BANK_FRESH_W'(fresh_next);
+        largest_q[b]        <= largest_next;
       end
     end
 

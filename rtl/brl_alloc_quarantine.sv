@@ -18,7 +18,7 @@ module brl_alloc_quarantine
 );
 
   // The stamp only has to span the quarantine. A head that waits long enough
-  // for the age to wrap looks younger, which delays its release but never
+  // for its age to wrap looks younger, which delays its release but never
   // shortens it.
   localparam int STAMP_W = $clog2(QUARANTINE_CLOCKS) + 2;
   localparam int FILL_W = $clog2(DEPTH + 1);
@@ -32,10 +32,10 @@ module brl_alloc_quarantine
   logic   [STAMP_W-1:0] head_age;
   entry_t               push_entry;
   entry_t               head_entry;
-  // Empty and full say all we need
-  /* verilator lint_off UNUSEDSIGNAL */
+  // verilator lint_off UNUSEDSIGNAL
+  // Only empty and full are used.
   logic   [ FILL_W-1:0] count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // verilator lint_on UNUSEDSIGNAL
 
   // Clock stamp
   always_ff @(posedge clk or negedge rst_n) begin
@@ -63,7 +63,8 @@ module brl_alloc_quarantine
       .count    (count)
   );
 
-  // Arrays that were never linked need no wait
+  // Ripe head
+  // Arrays that were never linked need no wait.
   assign head_free = head_entry.free;
   assign head_age = STAMP_W'(now_q - head_entry.stamp);
   assign head_ripe = !empty

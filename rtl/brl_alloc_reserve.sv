@@ -1,8 +1,8 @@
 // Delete reserve of every bank, one block of each size below the largest. After
-// reset we step through every bank and size once. Each step writes the block of
-// that size into the table and gives the sequencer the map word of one reserve
-// page to write. Later the sequencer takes a block for a delete and refills it
-// from the front of a shrunk array.
+// reset we step through every bank and size once, writing each block into the
+// table and handing the sequencer the map words of the reserve pages. A delete
+// later takes its block here, and the refill puts back the front of the array
+// that the delete freed.
 module brl_alloc_reserve
   import brl_pkg::*;
 #(
@@ -17,7 +17,7 @@ module brl_alloc_reserve
     output logic [ ALLOC_BANK_W-1:0] init_bank_q,
     output logic [     OFFSET_W-1:0] init_index_q,
     output logic                     init_map_write,
-    output logic [     OFFSET_W-1:0] init_longest_pos,
+    output logic [     OFFSET_W-1:0] init_longest_position,
     output logic [PAGE_GRANULES-1:0] init_free_map,
     output logic                     init_link,
     output logic [     OFFSET_W-1:0] init_class,
@@ -106,7 +106,7 @@ module brl_alloc_reserve
     end
   end
 
-  logic                    init_res;
+  logic                    init_result_bank;
   logic                    init_last;
   logic                    table_en;
   logic                    table_we;
@@ -120,15 +120,18 @@ module brl_alloc_reserve
   endfunction
 
   // Reserve pages
-  assign init_res = init_bank_q == ALLOC_BANK_W'(RES_BANK);
-  assign init_last = int'(init_index_q) == (init_res ? RES_RESERVE_PAGES : NODE_RESERVE_PAGES) - 1;
-  assign init_map_write = int'(init_index_q) < (init_res ? RES_RESERVE_PAGES : NODE_RESERVE_PAGES);
-  assign init_longest_pos = OFFSET_W'(init_res ? RES_TAIL : NODE_TAIL);
-  assign init_free_map = init_last ? {PAGE_GRANULES{1'b1}} << (init_res ? RES_TAIL : NODE_TAIL) : '0;
+  assign init_result_bank = init_bank_q == ALLOC_BANK_W'(RES_BANK);
+  assign init_last = int'(init_index_q)
+      == (init_result_bank ? RES_RESERVE_PAGES : NODE_RESERVE_PAGES) - 1;
+  assign init_map_write = int'(init_index_q)
+      < (init_result_bank ? RES_RESERVE_PAGES : NODE_RESERVE_PAGES);
+  assign init_longest_position = OFFSET_W'(init_result_bank ? RES_TAIL : NODE_TAIL);
+  assign init_free_map = init_last
+      ? {PAGE_GRANULES{1'b1}} << (init_result_bank ? RES_TAIL : NODE_TAIL) : '0;
 
-  // The short last page goes on the list of its free run
-  assign init_link = init_last && (init_res ? RES_TAIL : NODE_TAIL) != PAGE_GRANULES;
-  assign init_class = OFFSET_W'(PAGE_GRANULES - 1 - (init_res ? RES_TAIL : NODE_TAIL));
+  // Short last page onto its list
+  assign init_link = init_last && (init_result_bank ? RES_TAIL : NODE_TAIL) != PAGE_GRANULES;
+  assign init_class = OFFSET_W'(PAGE_GRANULES - 1 - (init_result_bank ? RES_TAIL : NODE_TAIL));
 
   // Initialization step
   always_ff @(posedge clk or negedge rst_n) begin
@@ -155,9 +158,10 @@ module brl_alloc_reserve
       table_en = 1'b1;
       table_we = 1'b1;
       table_addr = entry_addr(init_bank_q, init_index_q);
-      table_wdata.valid = int'(init_index_q) + 1 < (init_res ? MAX_RES_ARRAY : MAX_CHILD_ARRAY);
-      table_wdata.ptr = ALLOC_PTR_W'(init_res ? RES_LAYOUT[init_index_q]
-                                              : NODE_LAYOUT[init_index_q]);
+      table_wdata.valid = int'(init_index_q) + 1
+          < (init_result_bank ? MAX_RES_ARRAY : MAX_CHILD_ARRAY);
+      table_wdata.ptr = ALLOC_PTR_W'(init_result_bank ? RES_LAYOUT[init_index_q]
+                                                      : NODE_LAYOUT[init_index_q]);
     end else if (take_read) begin
       table_en = 1'b1;
     end else if (take) begin

@@ -11,7 +11,7 @@ module brl_alloc_run
     input logic [PAGE_GRANULES-1:0] free_map,
 
     output logic [ CLASS_W-1:0] longest_q,
-    output logic [OFFSET_W-1:0] longest_pos_q
+    output logic [OFFSET_W-1:0] longest_position_q
 );
 
   if (PAGE_GRANULES != 2 ** LEVELS) begin : g_page_check
@@ -27,26 +27,26 @@ module brl_alloc_run
     localparam int RUN_W = level + 1;
     localparam int HALF = 2 ** level / 2;
 
-    // The end runs of the last level are never read
-    /* verilator lint_off UNUSEDSIGNAL */
+    // verilator lint_off UNUSEDSIGNAL
+    // The end runs of the last level are never read.
     logic [SEGMENTS-1:0][   RUN_W-1:0] low_run;
     logic [SEGMENTS-1:0][   RUN_W-1:0] high_run;
-    /* verilator lint_on UNUSEDSIGNAL */
+    // verilator lint_on UNUSEDSIGNAL
     logic [SEGMENTS-1:0][   RUN_W-1:0] best_run;
-    logic [SEGMENTS-1:0][OFFSET_W-1:0] best_pos;
+    logic [SEGMENTS-1:0][OFFSET_W-1:0] best_position;
 
     if (level == 0) begin : g_leaf
       for (genvar i = 0; i < SEGMENTS; i++) begin : g_bit
-        assign low_run[i]  = free_map[i];
-        assign high_run[i] = free_map[i];
-        assign best_run[i] = free_map[i];
-        assign best_pos[i] = OFFSET_W'(i);
+        assign low_run[i]       = free_map[i];
+        assign high_run[i]      = free_map[i];
+        assign best_run[i]      = free_map[i];
+        assign best_position[i] = OFFSET_W'(i);
       end
     end else begin : g_merge
       logic [SEGMENTS-1:0][   RUN_W-1:0] low_run_d;
       logic [SEGMENTS-1:0][   RUN_W-1:0] high_run_d;
       logic [SEGMENTS-1:0][   RUN_W-1:0] best_run_d;
-      logic [SEGMENTS-1:0][OFFSET_W-1:0] best_pos_d;
+      logic [SEGMENTS-1:0][OFFSET_W-1:0] best_position_d;
 
       for (genvar i = 0; i < SEGMENTS; i++) begin : g_segment
         localparam int MIDDLE = (2 * i + 1) * HALF;
@@ -61,7 +61,7 @@ module brl_alloc_run
         logic                whole_b;
         logic [   RUN_W-1:0] across;
         logic [   RUN_W-1:0] lower_run;
-        logic [OFFSET_W-1:0] lower_pos;
+        logic [OFFSET_W-1:0] lower_position;
 
         assign low_a   = g_level[level-1].low_run[2*i];
         assign high_a  = g_level[level-1].high_run[2*i];
@@ -77,40 +77,40 @@ module brl_alloc_run
         always_comb begin
           if (RUN_W'(best_a) >= across) begin
             lower_run = RUN_W'(best_a);
-            lower_pos = g_level[level-1].best_pos[2*i];
+            lower_position = g_level[level-1].best_position[2*i];
           end else begin
             lower_run = across;
-            lower_pos = OFFSET_W'(MIDDLE - int'(high_a));
+            lower_position = OFFSET_W'(MIDDLE - int'(high_a));
           end
         end
 
         assign low_run_d[i] = whole_a ? RUN_W'(low_a) + RUN_W'(low_b) : RUN_W'(low_a);
         assign high_run_d[i] = whole_b ? RUN_W'(high_b) + RUN_W'(high_a) : RUN_W'(high_b);
         assign best_run_d[i] = RUN_W'(best_b) > lower_run ? RUN_W'(best_b) : lower_run;
-        assign best_pos_d[i] = RUN_W'(best_b) > lower_run ? g_level[level-1].best_pos[2*i+1]
-                                                           : lower_pos;
+        assign best_position_d[i] = RUN_W'(best_b) > lower_run
+            ? g_level[level-1].best_position[2*i+1] : lower_position;
       end
 
       if (level == SPLIT) begin : g_stage
         always_ff @(posedge clk) begin
-          low_run  <= low_run_d;
-          high_run <= high_run_d;
-          best_run <= best_run_d;
-          best_pos <= best_pos_d;
+          low_run       <= low_run_d;
+          high_run      <= high_run_d;
+          best_run      <= best_run_d;
+          best_position <= best_position_d;
         end
       end else begin : g_pass
-        assign low_run  = low_run_d;
-        assign high_run = high_run_d;
-        assign best_run = best_run_d;
-        assign best_pos = best_pos_d;
+        assign low_run       = low_run_d;
+        assign high_run      = high_run_d;
+        assign best_run      = best_run_d;
+        assign best_position = best_position_d;
       end
     end
   end
 
   // Result register
   always_ff @(posedge clk) begin
-    longest_q     <= CLASS_W'(g_level[LEVELS].best_run[0]);
-    longest_pos_q <= g_level[LEVELS].best_pos[0];
+    longest_q          <= CLASS_W'(g_level[LEVELS].best_run[0]);
+    longest_position_q <= g_level[LEVELS].best_position[0];
   end
 
 endmodule

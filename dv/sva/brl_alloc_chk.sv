@@ -25,7 +25,7 @@ module brl_alloc_chk
     input logic                     map_write,
     input logic [       PAGE_W-1:0] map_page,
     input logic [PAGE_GRANULES-1:0] map_free,
-    input logic [     OFFSET_W-1:0] map_longest_pos,
+    input logic [     OFFSET_W-1:0] map_longest_position,
     input logic                     link_write,
     input logic [       PAGE_W-1:0] link_page,
     input logic [      CLASS_W-1:0] link_class,
@@ -38,7 +38,7 @@ module brl_alloc_chk
 
     // Release steps
     input logic                     release_mask,
-    input logic [     OFFSET_W-1:0] release_pos,
+    input logic [     OFFSET_W-1:0] release_position,
     input logic [ ALLOC_SIZE_W-1:0] release_size,
     input logic [PAGE_GRANULES-1:0] release_map,
     input logic                     page_whole,
@@ -63,17 +63,17 @@ module brl_alloc_chk
   alloc_req_t                     outstanding_req_q;
 
   longint                         cycle_q;
-  granule_t                       granule_q             [longint];
-  int                             handed_q              [ALLOC_BANKS];
-  logic       [PAGE_GRANULES-1:0] page_map_q            [longint];
-  int                             page_class_q          [longint];
+  granule_t                       granule_q              [longint];
+  int                             handed_q               [ALLOC_BANKS];
+  logic       [PAGE_GRANULES-1:0] page_map_q             [longint];
+  int                             page_class_q           [longint];
 
   logic                           handed_twice_q;
   logic                           handed_early_q;
   logic                           freed_unowned_q;
   logic                           free_while_owned_q;
   logic                           released_early_q;
-  logic                           pos_not_longest_q;
+  logic                           position_not_longest_q;
   logic                           link_class_wrong_q;
   logic                           head_class_wrong_q;
   logic                           release_class_wrong_q;
@@ -108,18 +108,18 @@ module brl_alloc_chk
     return -1;
   endfunction
 
-  function automatic int run_at(input logic [PAGE_GRANULES-1:0] map, input int pos);
+  function automatic int run_at(input logic [PAGE_GRANULES-1:0] map, input int position);
     int length;
     length = 0;
-    while (pos + length < PAGE_GRANULES && map[pos+length]) length++;
+    while (position + length < PAGE_GRANULES && map[position+length]) length++;
     return length;
   endfunction
 
   function automatic int longest_run(input logic [PAGE_GRANULES-1:0] map);
     int best;
     best = 0;
-    for (int pos = 0; pos < PAGE_GRANULES; pos++) begin
-      if (run_at(map, pos) > best) best = run_at(map, pos);
+    for (int position = 0; position < PAGE_GRANULES; position++) begin
+      if (run_at(map, position) > best) best = run_at(map, position);
     end
     return best;
   endfunction
@@ -192,16 +192,16 @@ module brl_alloc_chk
   /* verilator lint_off BLKSEQ */
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cycle_q               <= 0;
-      handed_twice_q        <= 1'b0;
-      handed_early_q        <= 1'b0;
-      freed_unowned_q       <= 1'b0;
-      free_while_owned_q    <= 1'b0;
-      released_early_q      <= 1'b0;
-      pos_not_longest_q     <= 1'b0;
-      link_class_wrong_q    <= 1'b0;
-      head_class_wrong_q    <= 1'b0;
-      release_class_wrong_q <= 1'b0;
+      cycle_q                <= 0;
+      handed_twice_q         <= 1'b0;
+      handed_early_q         <= 1'b0;
+      freed_unowned_q        <= 1'b0;
+      free_while_owned_q     <= 1'b0;
+      released_early_q       <= 1'b0;
+      position_not_longest_q <= 1'b0;
+      link_class_wrong_q     <= 1'b0;
+      head_class_wrong_q     <= 1'b0;
+      release_class_wrong_q  <= 1'b0;
       granule_q.delete();
       page_map_q.delete();
       page_class_q.delete();
@@ -209,16 +209,16 @@ module brl_alloc_chk
         handed_q[b] <= 0;
       end
     end else begin
-      cycle_q               <= cycle_q + 1;
-      handed_twice_q        <= 1'b0;
-      handed_early_q        <= 1'b0;
-      freed_unowned_q       <= 1'b0;
-      free_while_owned_q    <= 1'b0;
-      released_early_q      <= 1'b0;
-      pos_not_longest_q     <= 1'b0;
-      link_class_wrong_q    <= 1'b0;
-      head_class_wrong_q    <= 1'b0;
-      release_class_wrong_q <= 1'b0;
+      cycle_q                <= cycle_q + 1;
+      handed_twice_q         <= 1'b0;
+      handed_early_q         <= 1'b0;
+      freed_unowned_q        <= 1'b0;
+      free_while_owned_q     <= 1'b0;
+      released_early_q       <= 1'b0;
+      position_not_longest_q <= 1'b0;
+      link_class_wrong_q     <= 1'b0;
+      head_class_wrong_q     <= 1'b0;
+      release_class_wrong_q  <= 1'b0;
 
       // Map writes
       // A granule written free must belong to no handed-out array, and a
@@ -238,8 +238,8 @@ module brl_alloc_chk
             granule_q.delete(key);
           end
         end
-        if (run_at(map_free, int'(map_longest_pos)) != longest_run(map_free)) begin
-          pos_not_longest_q <= 1'b1;
+        if (run_at(map_free, int'(map_longest_position)) != longest_run(map_free)) begin
+          position_not_longest_q <= 1'b1;
         end
         page_map_q[longint'(map_page)] = map_free;
       end
@@ -337,7 +337,7 @@ module brl_alloc_chk
 
   // Page classes
   map_keeps_longest_start :
-  assert property (!pos_not_longest_q);
+  assert property (!position_not_longest_q);
   link_class_is_longest_run :
   assert property (!link_class_wrong_q);
   head_page_in_its_class :
@@ -360,9 +360,9 @@ module brl_alloc_chk
   logic [COVER_POINTS-1:0] cover_event;
   int                      cover_hits  [COVER_POINTS];
 
-  assign left_free = release_pos != '0 && release_map[release_pos-1'b1];
-  assign right_free = int'(release_pos) + int'(release_size) < PAGE_GRANULES
-      && release_map[int'(release_pos)+int'(release_size)];
+  assign left_free = release_position != '0 && release_map[release_position-1'b1];
+  assign right_free = int'(release_position) + int'(release_size) < PAGE_GRANULES
+      && release_map[int'(release_position)+int'(release_size)];
 
   assign cover_event[0] = waiting;
   assign cover_event[1] = reserve_taken;
@@ -426,7 +426,7 @@ bind brl_alloc brl_alloc_chk #(
     .map_write              (map_en && map_we),
     .map_page               (map_addr),
     .map_free               (map_wdata.free_map),
-    .map_longest_pos        (map_wdata.longest_pos),
+    .map_longest_position   (map_wdata.longest_position),
     .link_write             (head_en && head_we && class_set),
     .link_page              (head_wdata),
     .link_class             (CLASS_W'(class_index) + 1'b1),
@@ -437,7 +437,7 @@ bind brl_alloc brl_alloc_chk #(
     .release_classed        (state_q == ST_RUN_NEW && release_q),
     .release_class          (run_longest),
     .release_mask           (state_q == ST_MASK && release_q),
-    .release_pos            (pos_q),
+    .release_position       (position_q),
     .release_size           (size),
     .release_map            (map_q),
     .page_whole             (state_q == ST_UNLINK && release_q && map_q == '1),
