@@ -61,34 +61,34 @@ module brl_acl_clean
     logic                     way;
     logic [TUPLE_INDEX_W-1:0] tuple;
     logic [ACL_AW-1:0]        addr;
-  } bucket_ref_t;
+  } bucket_location_t;
 
-  clean_state_e                    state_q;
-  logic         [     DRAIN_W-1:0] drain_count_q;
-  logic                            version_q;
-  logic         [  NUM_TUPLES-1:0] touched_q;
-  logic                            overflow_q;
-  logic         [LIST_COUNT_W-1:0] list_count_q;
-  logic         [LIST_COUNT_W-1:0] index_q;
-  logic         [     SWEEP_W-1:0] sweep_q;
-  logic                            sweep_end_q;
-  bucket_ref_t                     current_q;
-  logic         [     FREED_W-1:0] freed_q;
+  clean_state_e                        state_q;
+  logic             [     DRAIN_W-1:0] drain_count_q;
+  logic                                version_q;
+  logic             [  NUM_TUPLES-1:0] touched_q;
+  logic                                overflow_q;
+  logic             [LIST_COUNT_W-1:0] list_count_q;
+  logic             [LIST_COUNT_W-1:0] index_q;
+  logic             [     SWEEP_W-1:0] sweep_q;
+  logic                                sweep_end_q;
+  bucket_location_t                    current_q;
+  logic             [     FREED_W-1:0] freed_q;
 
-  logic                            finish;
-  logic                            list_full;
-  logic                            list_enable;
-  logic                            list_write;
-  logic         [     LIST_AW-1:0] list_addr;
-  bucket_ref_t                     list_wdata;
-  bucket_ref_t                     list_rdata;
-  bucket_ref_t                     sweep_ref;
-  logic                            sweep_last;
-  logic         [ TUPLE_INDEX_W:0] first_tuple;
-  logic         [ TUPLE_INDEX_W:0] following_tuple;
-  acl_bucket_t                     bucket;
-  logic                            changed;
-  logic         [     FREED_W-1:0] freed;
+  logic                                finish;
+  logic                                list_full;
+  logic                                list_enable;
+  logic                                list_write;
+  logic             [     LIST_AW-1:0] list_addr;
+  bucket_location_t                    list_wdata;
+  bucket_location_t                    list_rdata;
+  bucket_location_t                    sweep_bucket;
+  logic                                sweep_last;
+  logic             [ TUPLE_INDEX_W:0] first_tuple;
+  logic             [ TUPLE_INDEX_W:0] following_tuple;
+  acl_bucket_t                         bucket;
+  logic                                changed;
+  logic             [     FREED_W-1:0] freed;
 
   function automatic logic [TUPLE_INDEX_W:0] next_touched(input logic [NUM_TUPLES-1:0] touched,
                                                           input int after);
@@ -119,7 +119,7 @@ module brl_acl_clean
 
   brl_ram_1rw #(
       .DEPTH(LIST_DEPTH),
-      .WIDTH($bits(bucket_ref_t))
+      .WIDTH($bits(bucket_location_t))
   ) u_list (
       .clk  (clk),
       .en   (list_enable),
@@ -152,7 +152,7 @@ module brl_acl_clean
   // Overflow sweep, ways first
   assign first_tuple = next_touched(touched_q, -1);
   assign following_tuple = next_touched(touched_q, int'(sweep_q[SWEEP_W-1-:TUPLE_INDEX_W]));
-  assign sweep_ref = '{
+  assign sweep_bucket = '{
           way: sweep_q[0],
           tuple: sweep_q[SWEEP_W-1-:TUPLE_INDEX_W],
           addr: sweep_q[ACL_AW:1]
@@ -184,9 +184,9 @@ module brl_acl_clean
     unique case (state_q)
       CLEAN_NEXT: begin
         clean_upd_issue       = overflow_q && !sweep_end_q;
-        clean_upd_issue_way   = sweep_ref.way;
-        clean_upd_issue_tuple = sweep_ref.tuple;
-        clean_upd_issue_addr  = sweep_ref.addr;
+        clean_upd_issue_way   = sweep_bucket.way;
+        clean_upd_issue_tuple = sweep_bucket.tuple;
+        clean_upd_issue_addr  = sweep_bucket.addr;
       end
       CLEAN_FETCH: begin
         clean_upd_issue       = 1'b1;
@@ -245,7 +245,7 @@ module brl_acl_clean
             state_q <= CLEAN_IDLE;
           end else if (overflow_q) begin
             state_q   <= CLEAN_READ;
-            current_q <= sweep_ref;
+            current_q <= sweep_bucket;
             sweep_q   <= sweep_q + 1'b1;
             if (sweep_last) begin
               sweep_q     <= {following_tuple[TUPLE_INDEX_W-1:0], (ACL_AW + 1)'(0)};

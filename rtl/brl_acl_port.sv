@@ -65,7 +65,7 @@ module brl_acl_port
   assign port_upd_bucket  = bucket_q;
   assign inactive_live    = upd_port_version ? 2'b01 : 2'b10;
 
-  for (genvar way = 0; way < 2; way++) begin : g_acc
+  for (genvar way = 0; way < 2; way++) begin : g_access
     assign aclupd_arb_acc[way] = '{we: write_q[way], addr: addr_q[way], wdata: wdata[way]};
   end
 

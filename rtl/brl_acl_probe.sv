@@ -1,9 +1,9 @@
-// ACL classification path. Every lookup masks its key with each tuple's mask,
-// hashes it to one bucket per way and reads both ways of every tuple in cycle 1.
-// In cycle 2 we compare the bucket entries straight off the bank outputs and the
-// stash entries from the update engine's flops, and register only each tuple's
-// match, priority, rule and action. Two clocks of priority reduction and a delay
-// line bring the answer to the merge stage.
+// ACL classification path. A lookup masks its key with every tuple's mask,
+// hashes it to one bucket per way and reads both ways of every tuple at once.
+// We compare the bucket entries straight off the bank outputs, together with
+// the stash entries, and keep only each tuple's match, priority, rule and
+// action. A priority reduction over the tuples and a delay line bring the
+// answer to the merge stage.
 module brl_acl_probe
   import brl_pkg::*;
 (
@@ -58,14 +58,14 @@ module brl_acl_probe
     $error("brl_acl_probe reduces 4 to 16 tuples in groups of four");
   end
   if (STG_COMPARE > STG_ACL_ACC + ACL_DRAIN_CLOCKS || STG_RESULT > STG_ACL_OUT) begin : g_bad_stages
-    $error("brl_acl_probe stages do not fit the stage plan");
+    $error("brl_acl_probe stages do not fit the pipeline");
   end
 
-  // Thermometer of a prefix length, most significant bit first. The length is
-  // split into a 16-bit block and an offset inside it, so that every mask bit
-  // costs one AND-OR gate instead of its own 8-bit compare. We fill whole
-  // 16-bit blocks rather than single bits because the gates are the same and
-  // the simulator then works on words.
+  // Prefix thermometer from the top bit
+  // The length is split into a 16-bit block and an offset inside it, so that
+  // every mask bit costs one AND-OR gate instead of its own 8-bit compare. We
+  // fill whole 16-bit blocks rather than single bits because the gates are the
+  // same and the simulator then works on words.
   function automatic logic [ADDR_W-1:0] prefix_care128(input logic [7:0] length);
     logic [15:0] offset_care;
     logic block_below;
@@ -82,6 +82,7 @@ module brl_acl_probe
     return care;
   endfunction
 
+  // Key bits a tuple compares
   function automatic acl_key_t care_bits(input acl_mask_t mask);
     acl_key_t care;
     care.vrf   = {VRF_W{mask.vrf_exact}};
@@ -95,6 +96,7 @@ module brl_acl_probe
     return care;
   endfunction
 
+  // Best of a group
   // Every pair is compared at once, and the lower tuple wins a tie. The pair
   // order is a total order, so exactly one hit wins when there is any.
   function automatic match_t best_of_group(input group_t group);
@@ -176,7 +178,7 @@ module brl_acl_probe
     end
   end
 
-  // Cycle 0: lookup key
+  // Lookup key in cycle 0
   always_comb begin
     lookup_key_s0.vrf   = key_probe_intake.req.vrf;
     lookup_key_s0.fam   = key_probe_intake.req.fam;
@@ -199,7 +201,7 @@ module brl_acl_probe
     version_s2     <= version_s1;
   end
 
-  // Per tuple masking, banks and compares
+  // Masking, banks and compares per tuple
   for (genvar tuple = 0; tuple < NUM_TUPLES; tuple++) begin : g_tuple
     acl_key_t care;
     acl_key_t masked_key_s0;
@@ -220,7 +222,7 @@ module brl_acl_probe
 
       assign bucket_addr_s0[tuple][way] = acl_hash(masked_key_s0, 1'(way));
 
-      // Cycle 1: bank access
+      // Bank access in cycle 1
       assign bank_enable = probe_valid_s1 | arb_probe_acl_valid[tuple][way];
       assign bank_write  = ~probe_valid_s1 & arb_probe_acl_valid[tuple][way]
                          & arb_probe_acl[tuple][way].we;
@@ -240,7 +242,7 @@ module brl_acl_probe
       );
     end
 
-    // Cycle 2: compare
+    // Compare in cycle 2
     // Bucket entries come straight off the bank outputs. The stash is sampled
     // one clock after the bank access, so a moved rule stays visible only
     // because the engine clears the old copy no earlier than the clock in which
@@ -299,7 +301,7 @@ module brl_acl_probe
     end
   end
 
-  // Cycle 3: best of each group of four tuples
+  // Group winners in cycle 3
   always_comb begin
     for (int group = 0; group < GROUPS; group++) begin
       group_best_s3[group] = best_of_group(tuple_best_s3[group*GROUP_SIZE+:GROUP_SIZE]);
@@ -322,7 +324,7 @@ module brl_acl_probe
     end
   end
 
-  // Cycle 4: best of the groups
+  // Overall winner in cycle 4
   always_comb begin
     finalists_s4 = '0;
     for (int group = 0; group < GROUPS; group++) begin
@@ -334,7 +336,6 @@ module brl_acl_probe
   assign best_s4 = best_of_group(finalists_s4);
 
   // Delay line to the merge stage
-  // Rule and action load every clock and are read only beside their hit bit.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       delay_hit_q <= '0;

@@ -93,8 +93,6 @@ module brl_acl_stash
   end
 
   // Live bits
-  // A stage add sets only the inactive bit and a stage delete clears only it.
-  // Cleanup copies the active bit into the inactive one in every entry.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live_q <= '0;
@@ -120,8 +118,6 @@ module brl_acl_stash
   end
 
   // Rule bodies
-  // These flops have no enable, because the ring turns in every clock. Only
-  // the tail of the command tuple can take a new rule instead of the head.
   always_ff @(posedge clk) begin
     for (int tuple = 0; tuple < NUM_TUPLES; tuple++) begin
       for (int entry = 0; entry < TAIL; entry++) begin

@@ -1,10 +1,9 @@
-// ACL update engine. We run one stage command at a time, reading both home
-// buckets and then writing the rule into a free slot, or searching a cuckoo
-// path of up to MOVE_BOUND moves and executing it from the free end back, or
-// putting the rule in the tuple stash. The path keeps only addresses and
-// slots, and every step of the execution re-reads its two buckets. A commit
-// flips the active version in one clock and leaves the inactive live bits to
-// brl_acl_clean.
+// ACL update engine, one stage command at a time. An add reads both home
+// buckets and writes the rule into a free slot, or else searches a cuckoo path
+// of up to MOVE_BOUND moves and executes it from the free end back, or else
+// puts the rule in the tuple stash. The path keeps only bucket addresses and
+// slots, so every move re-reads its two buckets. A commit flips the active
+// version in one clock and leaves the inactive live bits to brl_acl_clean.
 module brl_acl_upd
   import brl_pkg::*;
 (
@@ -640,7 +639,7 @@ module brl_acl_upd
         entry_count_q[tuple_index] <= count;
       end
 
-      // The next staged version starts as a copy of the one just committed
+      // The next staged version starts as a copy of the one just committed.
       if (clean_start) begin
         version_count_q[version_q] <= version_count_q[!version_q];
       end else if (entry_added) begin

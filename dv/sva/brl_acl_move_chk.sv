@@ -101,7 +101,7 @@ module brl_acl_move_chk
     end
   end
 
-  // A live rule matches at every clock, whatever moves it
+  // A live rule matches at every clock, whatever moves it.
   live_rule_matches :
   assert property (expect_q[STG_ACL_OUT] |-> probe_pipe_result.acl_hit);
 

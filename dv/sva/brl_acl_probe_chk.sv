@@ -97,7 +97,7 @@ module brl_acl_probe_chk
     end
   end
 
-  // Entries that may hit in the next clock
+  // Entries allowed to hit
   logic [NUM_TUPLES-1:0][TUPLE_OPTIONS-1:0] allowed_s3;
 
   always_ff @(posedge clk) begin

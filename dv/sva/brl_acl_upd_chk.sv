@@ -37,7 +37,6 @@ module brl_acl_upd_chk
   localparam int TUPLE_INDEX_W = NUM_TUPLES > 1 ? $clog2(NUM_TUPLES) : 1;
 
   // Shadow banks
-  // We keep our own copy of the banks, because they live in brl_acl_probe.
   acl_bucket_t                                   shadow_q       [NUM_TUPLES][2][ACL_BUCKETS];
   logic        [NUM_TUPLES-1:0][1:0]             read_return_q;
   logic        [NUM_TUPLES-1:0][1:0][ACL_AW-1:0] read_addr_q;
@@ -57,8 +56,8 @@ module brl_acl_upd_chk
   logic                                          displacing;
   logic        [NUM_TUPLES-1:0][1:0]             read_wrong;
   logic        [NUM_TUPLES-1:0][1:0]             waiting_q;
-  acl_acc_t    [           1:0]                  acc_q;
-  logic        [           1:0]                  acc_same;
+  acl_acc_t    [           1:0]                  access_q;
+  logic        [           1:0]                  access_same;
 
   // Read data against the shadow
   // We fetch the shadow word only for a read that returns, because copying a
@@ -86,11 +85,11 @@ module brl_acl_upd_chk
   end
 
   always_ff @(posedge clk) begin
-    acc_q <= aclupd_arb_acc;
+    access_q <= aclupd_arb_acc;
   end
 
-  assign acc_same[0] = aclupd_arb_acc[0] == acc_q[0];
-  assign acc_same[1] = aclupd_arb_acc[1] == acc_q[1];
+  assign access_same[0] = aclupd_arb_acc[0] == access_q[0];
+  assign access_same[1] = aclupd_arb_acc[1] == access_q[1];
 
   default clocking @(posedge clk);
   endclocking
@@ -509,7 +508,7 @@ module brl_acl_upd_chk
   for (genvar tuple = 0; tuple < NUM_TUPLES; tuple++) begin : g_tuple
     for (genvar way = 0; way < 2; way++) begin : g_way
       request_held :
-      assert property (waiting_q[tuple][way] |-> aclupd_arb_valid[tuple][way] && acc_same[way]);
+      assert property (waiting_q[tuple][way] |-> aclupd_arb_valid[tuple][way] && access_same[way]);
 
       cleanup_write_after_drain :
       assert property (arb_aclupd_grant[tuple][way] && aclupd_cleanup
