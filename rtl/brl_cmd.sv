@@ -1,8 +1,8 @@
 // Command path. We gather the beats of a command packet into field registers,
 // check and normalize the finished packet, and hand it to the route or ACL
-// engine queue while an order FIFO records who owns it. The head of the order
-// FIFO decides which engine's completion is taken next, so the engines run in
-// parallel and completions still leave in command order. The AXI4-Lite
+// engine queue while an order FIFO records its owner. The head of the order
+// FIFO picks the engine whose completion is taken next, which lets the engines
+// run in parallel while completions leave in command order. The AXI4-Lite
 // registers sit in brl_cmd_regs.
 module brl_cmd
   import brl_pkg::*;
@@ -81,7 +81,7 @@ module brl_cmd
   localparam int ROUTE_COUNT_W = $clog2(ROUTE_QUEUE_DEPTH + 1);
   localparam int ACL_COUNT_W = $clog2(ACL_QUEUE_DEPTH + 1);
 
-  // A packet that runs past four beats parks its count here until TLAST
+  // A packet that runs past four beats parks its count here until TLAST.
   localparam logic [BEAT_W-1:0] BEAT_COUNT_MAX = 3'd4;
 
   localparam logic [LEN_W-1:0] V4_MAX_LEN = 8'd32;
@@ -96,8 +96,8 @@ module brl_cmd
     logic [25:0]         reserved_top;
     logic [5:0]          dscp;
     logic [7:0]          proto;
-    logic [3:0]          reserved_arg;
-    logic [19:0]         arg;
+    logic [3:0]          reserved_argument;
+    logic [19:0]         argument;
     logic [15:0]         prio;
     logic [6:0]          reserved_fam;
     logic                fam;
@@ -130,7 +130,7 @@ module brl_cmd
     logic [VRF_W-1:0]    vrf;
     logic                fam;
     logic [15:0]         prio;
-    logic [19:0]         arg;
+    logic [19:0]         argument;
     logic [7:0]          proto;
     logic [5:0]          dscp;
   } head_t;
@@ -249,7 +249,7 @@ module brl_cmd
   logic                             cpl_full;
   logic                             cpl_leave;
 
-  // Run flags
+  // Run flag
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       run_q <= 1'b0;
@@ -270,11 +270,11 @@ module brl_cmd
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beat_count_q <= '0;
-      packet_valid_q  <= 1'b0;
-      packet_bad_q    <= 1'b0;
-      head_route_q <= 1'b0;
-      head_acl_q   <= 1'b0;
+      beat_count_q   <= '0;
+      packet_valid_q <= 1'b0;
+      packet_bad_q   <= 1'b0;
+      head_route_q   <= 1'b0;
+      head_acl_q     <= 1'b0;
     end else begin
       if (beat_accept) begin
         if (cmd_tlast) begin
@@ -302,15 +302,15 @@ module brl_cmd
   // Field capture
   always_ff @(posedge clk) begin
     if (beat_accept && first_beat) begin
-      head_q.opcode <= beat0.opcode;
-      head_q.tag    <= beat0.tag;
-      head_q.tuple  <= beat0.tuple;
-      head_q.vrf    <= beat0.vrf;
-      head_q.fam    <= beat0.fam;
-      head_q.prio   <= beat0.prio;
-      head_q.arg    <= beat0.arg;
-      head_q.proto  <= beat0.proto;
-      head_q.dscp   <= beat0.dscp;
+      head_q.opcode   <= beat0.opcode;
+      head_q.tag      <= beat0.tag;
+      head_q.tuple    <= beat0.tuple;
+      head_q.vrf      <= beat0.vrf;
+      head_q.fam      <= beat0.fam;
+      head_q.prio     <= beat0.prio;
+      head_q.argument <= beat0.argument;
+      head_q.proto    <= beat0.proto;
+      head_q.dscp     <= beat0.dscp;
     end
 
     if (beat_accept && beat_count_q == 3'd1) begin
@@ -339,7 +339,7 @@ module brl_cmd
   assign tuple_ok = {1'b0, head_q.tuple} < TUPLE_LIMIT;
   assign addr_max_len = (head_q.fam == FAM_V4) ? V4_MAX_LEN : V6_MAX_LEN;
 
-  // Route commands carry their length in the low byte of the priority field
+  // Route commands carry their length in the low byte of the priority field.
   assign route_len = head_q.prio[LEN_W-1:0];
 
   always_comb begin
@@ -366,7 +366,7 @@ module brl_cmd
     route_cmd.fam = head_q.fam;
     route_cmd.len = route_len;
     route_cmd.pfx = normalize(head_q.fam, beat1_q) & prefix_mask128(route_len);
-    route_cmd.nh  = route_cmd.del ? '0 : head_q.arg;
+    route_cmd.nh  = route_cmd.del ? '0 : head_q.argument;
   end
 
   // ACL command
@@ -399,8 +399,8 @@ module brl_cmd
 
     if (acl_cmd.op == ACL_OP_ADD) begin
       acl_cmd.prio   = head_q.prio;
-      acl_cmd.rule   = head_q.arg[RULE_W-1:0];
-      acl_cmd.action = head_q.arg[RULE_W+:ACTION_W];
+      acl_cmd.rule   = head_q.argument[RULE_W-1:0];
+      acl_cmd.action = head_q.argument[RULE_W+:ACTION_W];
     end
   end
 

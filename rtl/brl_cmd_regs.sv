@@ -118,7 +118,8 @@ module brl_cmd_regs
   logic   [            31:0] counter_q         [NUM_COUNTERS];
   error_t                    last_error_q;
 
-  // The port answers from the first clock after reset, before initialization ends
+  // Port run flag
+  // The port answers from the first clock after reset, before initialization ends.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       axil_run_q <= 1'b0;

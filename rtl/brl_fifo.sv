@@ -3,26 +3,26 @@ module brl_fifo #(
     parameter int WIDTH = 32,
     parameter int DEPTH = 4,
     localparam int AW = DEPTH > 1 ? $clog2(DEPTH) : 1,
-    localparam int CW = $clog2(DEPTH + 1)
+    localparam int COUNT_W = $clog2(DEPTH + 1)
 ) (
-    input  logic             clk,
-    input  logic             rst_n,
-    input  logic             push,
-    input  logic [WIDTH-1:0] push_data,
-    input  logic             pop,
-    output logic [WIDTH-1:0] pop_data,
-    output logic             empty,
-    output logic             full,
-    output logic [   CW-1:0] count
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               push,
+    input  logic [  WIDTH-1:0] push_data,
+    input  logic               pop,
+    output logic [  WIDTH-1:0] pop_data,
+    output logic               empty,
+    output logic               full,
+    output logic [COUNT_W-1:0] count
 );
 
   logic [WIDTH-1:0] data_q[DEPTH];
   logic [AW-1:0] wr_ptr_q;
   logic [AW-1:0] rd_ptr_q;
-  logic [CW-1:0] count_q;
+  logic [COUNT_W-1:0] count_q;
 
   assign empty    = count_q == '0;
-  assign full     = count_q == CW'(DEPTH);
+  assign full     = count_q == COUNT_W'(DEPTH);
   assign count    = count_q;
   assign pop_data = data_q[rd_ptr_q];
 

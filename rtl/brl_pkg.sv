@@ -1,7 +1,7 @@
 // Barite-LPM shared types, widths and build parameters
 package brl_pkg;
 
-  // Build selection. The depth tables keep one row per eight levels.
+  // Build sizes
   // verilog_format: off
 `ifdef BRL_BUILD_LARGE
   localparam int NUM_VRF = 4096;
@@ -9,16 +9,16 @@ package brl_pkg;
   localparam int ACL_BUCKETS = 512;
   localparam int HOST_BUCKETS = 16384;
   localparam int RES_WORDS = 131072;
-  // About twice the node words that the full-size test tables need at each busy
-  // level, room for every VRF and family at L0, and the remainder at L4
+  // Each busy level gets about twice the node words that the full-size test
+  // tables need there, L0 has room for every VRF and family, and L4 takes the
+  // remainder.
   localparam int LEVEL_DEPTH[16] = '{
       10240, 8192, 8192, 8192, 53248, 129024, 59392, 30720,
       8192, 10240, 32768, 131072, 10240, 8192, 8192, 8192
   };
   localparam bit BUILD_LARGE = 1'b1;
 `elsif BRL_BUILD_FORMAL
-  // Proof harnesses only: four tuples of two buckets per way, and route banks
-  // of the delete reserve plus a few pages
+  // Proof harness sizes
   localparam int NUM_VRF = 16;
   localparam int NUM_TUPLES = 4;
   localparam int ACL_BUCKETS = 2;
@@ -40,9 +40,9 @@ package brl_pkg;
 `endif
   // verilog_format: on
 
-  // Trie depth and page geometry. Proof harnesses take two levels and pages of
-  // four granules, which keeps the allocator's initialization and quarantine
-  // within a useful proof depth.
+  // Trie depth and page geometry
+  // Proof harnesses take two levels and pages of four granules to keep the
+  // allocator's initialization and quarantine within a useful proof depth.
 `ifdef BRL_BUILD_FORMAL
   localparam int NUM_LEVELS = 2;
   localparam int MAX_CHILD_ARRAY = 3;
@@ -93,7 +93,9 @@ package brl_pkg;
     return deepest;
   endfunction
 
-  // Derived widths. The proof harnesses keep the small build's node pointer.
+  // Derived widths
+  // Node pointers are never narrower than 12 bits, which gives the proof
+  // harnesses the small build's pointer.
   localparam int MAX_LEVEL_DEPTH = deepest_level() > 4096 ? deepest_level() : 4096;
   localparam int ROOT_ENTRIES = 2 * NUM_VRF;
   localparam int ROOT_AW = $clog2(ROOT_ENTRIES);
@@ -110,8 +112,9 @@ package brl_pkg;
   localparam int COUNT_W = 24;
   localparam int CLASS_W = $clog2(PAGE_GRANULES + 1);
 
-  // Pipeline stage plan, in clocks after the intake register (cycle 0). Some
-  // entries only document the plan, so unused ones are not lint errors.
+  // Pipeline stages
+  // Stages count clocks after the intake register (cycle 0), and a few are
+  // named for reference only.
   // verilator lint_off UNUSEDPARAM
   localparam int STG_ROOT_ACC = 0;
   localparam int STG_HOST_ACC = 1;
@@ -123,12 +126,12 @@ package brl_pkg;
   localparam int STG_RES_ACC = STG_LVL0_ACC + 2 * NUM_LEVELS + 1;
   localparam int STG_MERGE = STG_RES_ACC + 1;
   // brl_acl_probe presents its result one clock before the merge, which
-  // registers it on arrival
+  // registers it on arrival.
   localparam int STG_ACL_OUT = STG_MERGE - 1;
   localparam int PIPE_DEPTH = STG_MERGE + 1;
   localparam int LOOKUP_LATENCY = PIPE_DEPTH + 1;
   // A route bank read granted to brl_lpm_upd in cycle n has its data on the
-  // pipe's read data output in cycle n + UPD_READ_CLOCKS
+  // pipe's read data output in cycle n + UPD_READ_CLOCKS.
   localparam int UPD_READ_CLOCKS = 2;
   localparam int RESULT_FIFO_DEPTH = PIPE_DEPTH + 4;
   localparam int QUARANTINE_CLOCKS = PIPE_DEPTH + 2;
@@ -237,7 +240,8 @@ package brl_pkg;
     logic [LEN_W-1:0]  len;
   } walk_req_t;
 
-  // One intake slot. Addresses are normalized (IPv4 in [127:96]).
+  // Intake slot
+  // Addresses are normalized, with IPv4 in bits [127:96].
   typedef struct packed {
     logic             lookup;
     logic             walk;
@@ -273,7 +277,7 @@ package brl_pkg;
 
   typedef struct packed {logic [HOST_WAYS-1:0][HOST_AW-1:0] addr;} walk_host_t;
 
-  // Update-side bank accesses. A read is an access with no write enable.
+  // Update-side bank accesses
   typedef struct packed {
     logic               we;
     logic [ROOT_AW-1:0] addr;
@@ -304,7 +308,7 @@ package brl_pkg;
     acl_bucket_t       wdata;
   } acl_acc_t;
 
-  // Commands between brl_cmd and the engines
+  // Engine commands
   typedef struct packed {
     logic              del;
     logic [VRF_W-1:0]  vrf;
@@ -350,7 +354,7 @@ package brl_pkg;
     logic                    refill;
   } alloc_free_t;
 
-  // Occupancy and status reported to the register block
+  // Occupancy for the registers
   typedef struct packed {
     logic [COUNT_W-1:0] routes_v4;
     logic [COUNT_W-1:0] routes_v6;
@@ -364,7 +368,8 @@ package brl_pkg;
 
   typedef logic [ALLOC_BANKS-1:0][COUNT_W-1:0] alloc_free_words_t;
 
-  // Longest free run of any page, per bank (0 when the bank has no free granule)
+  // Longest free run of any page in each bank, or 0 when the bank has no free
+  // granule.
   typedef logic [ALLOC_BANKS-1:0][CLASS_W-1:0] alloc_class_t;
 
   // Fixed hashes
@@ -446,7 +451,7 @@ package brl_pkg;
       host_hash_matrix(1'b1)
   };
 
-  // A call with a variable way builds both hashes and a mux
+  // A call with a variable way builds both hashes and a mux.
   function automatic logic [ACL_AW-1:0] acl_hash(input acl_key_t key, input logic way);
     logic [ACL_KEY_W+ACL_FOLD_W-1:0] padded;
     logic [1:0][ACL_FOLD_W-1:0] folded;
@@ -503,7 +508,7 @@ package brl_pkg;
     return k;
   endfunction
 
-  // Internal bitmap position of a prefix of depth 1..4 inside a node
+  // Internal bitmap position of a prefix
   function automatic logic [IBM_POS_W-1:0] ibm_pos(input logic [DEPTH_W-1:0] depth,
                                                    input logic [STRIDE_W-1:0] nibble);
     unique case (depth)

@@ -15,9 +15,8 @@ module brl_ram_1rw #(
     output logic [WIDTH-1:0] rdata
 );
 
-  localparam int NUM_SHAPES = 7;
-
   // Macro shapes
+  localparam int NUM_SHAPES = 7;
   localparam int SHAPE_DEPTH[NUM_SHAPES] = '{2048, 256, 256, 256, 256, 128, 512};
   localparam int SHAPE_WIDTH[NUM_SHAPES] = '{39, 256, 128, 64, 32, 64, 8};
   localparam int SHAPE_AREA[NUM_SHAPES] = '{3354, 2752, 1376, 688, 344, 344, 172};
@@ -31,6 +30,7 @@ module brl_ram_1rw #(
     return (value + step - 1) / step;
   endfunction
 
+  // Cheapest macro shape
   function automatic int macro_shape(input int depth, input int width);
     int best;
     int best_cost;
@@ -48,6 +48,7 @@ module brl_ram_1rw #(
     return best;
   endfunction
 
+  // Macros above the flop limit
 `ifdef BRL_SYNTH_MACROS
   localparam int FLOP_LIMIT_BITS = 4096;
   localparam bit USE_MACROS = DEPTH * WIDTH > FLOP_LIMIT_BITS;
@@ -58,6 +59,7 @@ module brl_ram_1rw #(
   if (!USE_MACROS) begin : g_array
     logic [WIDTH-1:0] mem_q[DEPTH];
 
+    // Flop array
     // A write returns the old word too, so that no client can rely on read
     // data holding across a write.
     always_ff @(posedge clk) begin
@@ -95,9 +97,10 @@ module brl_ram_1rw #(
     assign row        = ROWS > 1 ? addr_full[FULL_AW-1:MACRO_AW] : '0;
     assign wdata_full = FULL_WIDTH'(wdata);
 
-    // Tile select, loaded on every enabled access. Loading it on writes too
-    // makes a write return the old word of its own tile, as in the plain
-    // array, rather than the held output of the tile read last.
+    // Tile select
+    // We load it on writes too, so that a write returns the old word of its
+    // own tile, as the flop array does, and not the held output of the tile
+    // read last.
     always_ff @(posedge clk) begin
       if (en) begin
         row_q <= row;

@@ -262,7 +262,6 @@ module brl_cmd_chk
   engine_queue_bound :
   assert property (32'(route_count) <= 32'(order_count) && 32'(acl_count) <= 32'(order_count));
 
-
   // Possible opcode and status pairs
   // A route delete never answers table full, because its arrays come from the
   // delete reserve of the allocator.

@@ -1,16 +1,16 @@
 // FIFO handshake checks
 module brl_fifo_chk #(
-    parameter int WIDTH = 32,
-    parameter int DEPTH = 4,
-    localparam int CW = $clog2(DEPTH + 1)
+    parameter  int WIDTH   = 32,
+    parameter  int DEPTH   = 4,
+    localparam int COUNT_W = $clog2(DEPTH + 1)
 ) (
-    input logic          clk,
-    input logic          rst_n,
-    input logic          push,
-    input logic          pop,
-    input logic          empty,
-    input logic          full,
-    input logic [CW-1:0] count
+    input logic               clk,
+    input logic               rst_n,
+    input logic               push,
+    input logic               pop,
+    input logic               empty,
+    input logic               full,
+    input logic [COUNT_W-1:0] count
 );
 
   fifo_no_overflow :
@@ -20,7 +20,7 @@ module brl_fifo_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> !empty);
 
   fifo_count_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= CW'(DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n) count <= COUNT_W'(DEPTH));
 
 endmodule
 
