@@ -1050,8 +1050,36 @@ place steps alone) was still negative at WC, with estimated wires and an
 ideal clock. It missed by 2,117 ps at the host read data port of the route
 engine (``pipe_upd_host_rdata``), and by 1,231 ps from the level-6 search to
 the chip enable of a level-7 macro, of which about 1.6 ns is the wire between
-them. In the current RTL both paths start at a flop, and that RTL has not been
-placed.
+them. The RTL now starts both paths at a flop.
+
+The third run, on the release sources with the halo of 6 um at the sides and
+3 um above and below, legalized in detailed placement in 3 minutes and
+finished clock-tree synthesis. With a propagated clock and wires estimated
+from placement, hold is met at both corners (+16.9 ps WC, +0.7 ps BC), but
+setup misses by 2,500 ps at WC and 1,990 ps at BC. The failing paths all
+touch the host ways, whose 24 macros the macro placer spread across the
+die:
+
+===========================================  ===========
+Path (WC, after clock-tree synthesis)        Worst slack
+===========================================  ===========
+host-way macro output to the level-0 best    -2,500 ps
+match register (``carry_read_q``)
+host-way macro output to the route engine's  -2,152 ps
+host read data register
+write data port into the host-way macros     -885 ps
+node read data register of the route engine  -619 ps
+chip enable of a result-lane macro           -220 ps
+===========================================  ===========
+
+The first path compares the host buckets straight off the way outputs in
+cycle 2. Repair leaves the net from a macro output unbuffered, because the
+macro's Liberty allows 500 fF and gives a flat 218 ps into any load, so about
+3 ns of one path is a single wire of about a millimetre. The fix is to
+register each host-way tile's read data beside its macros and compare one
+clock later, which the latency allows because the host hit is needed only at
+the level-15 merge, and to start the host write data at a flop beside the
+macros. Neither change is made in the release.
 
 The first runs of ``brl_acl_upd`` and ``brl_acl_probe`` were stopped in global
 routing and in placement, because a layout of either takes longer than the
