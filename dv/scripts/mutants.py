@@ -224,17 +224,12 @@ def history(path):
     return versions
 
 
-def locate(path, text_lines, row):
-    """Index of the row's line in text_lines, or None when the line is gone.
+def follow(path, current, old, index):
+    """Today's index of the line that held old at index in a committed version, or None.
 
-    We find the newest committed version of the file that has the old text on the row's own
-    line and follow that line through a whitespace-blind diff to today's text, so that lines
-    that moved or were reformatted keep their row. Without such a version the old text must
-    be on its own line or on exactly one line of the file.
+    We take the newest committed version of the file that has old on that line and follow the
+    line through a whitespace-blind diff to today's text.
     """
-    old = norm(row["old"])
-    index = int(row["line"]) - 1
-    current = [norm(line) for line in text_lines]
     for version in history(path):
         if index >= len(version) or version[index] != old:
             continue
@@ -246,14 +241,27 @@ def locate(path, text_lines, row):
                 continue
             if tag == "equal":
                 return new_start + index - old_start
-            # A changed block keeps the row only if it still holds the old text once
             found = [i for i in range(new_start, new_end) if current[i] == old]
             return found[0] if len(found) == 1 else None
         return None
-    if index < len(current) and current[index] == old:
-        return index
+    return None
+
+
+def locate(path, text_lines, row):
+    """Index of the line in text_lines that holds the row's old text, or None when none does."""
+    old = norm(row["old"])
+    current = [norm(line) for line in text_lines]
     found = [i for i, text in enumerate(current) if text == old]
-    return found[0] if len(found) == 1 else None
+    if len(found) <= 1:
+        return found[0] if found else None
+
+    # The text stands more than once, so we take the line that the diff follow lands on, or
+    # else the one nearest the recorded line number, the earlier one on a tie
+    index = int(row["line"]) - 1
+    followed = follow(path, current, old, index)
+    if followed in found:
+        return followed
+    return min(found, key=lambda i: (abs(i - index), i))
 
 
 def apply(folder, row):
