@@ -32,10 +32,10 @@ A line is ``control`` when it is an ``if`` or ``case`` condition inside an
 there to a ``_q`` register or to a state, valid, ready, grant, count or pointer
 signal. Every other line is ``datapath``.
 
-The table holds 30 rows and is committed before any of its new rows is run.
-Rows are never edited or reordered, apart from filling in a waiver or moving
-a row to the line that now holds its old text. A row
-leaves the table only when its line is gone from the RTL or its fault no longer
+The table holds at least 30 rows and is committed before any of its new rows
+is run. Rows are never edited or reordered, apart from filling in a waiver or
+moving a row to the line that now holds its old text. A row leaves the table
+only when its old text is on no line of its RTL file or its fault no longer
 builds, and it then moves to ``dv/mutants/dropped.csv`` with that reason. A
 later draw only appends rows, and their ids continue after the highest id in
 either file.
@@ -54,7 +54,7 @@ pipe       ``brl_lpm_pipe``, ``brl_lpm_level``, ``brl_ram_lanes``      3
 probe      ``brl_acl_probe``                                           3
 acl_upd    ``brl_acl_upd``, ``brl_acl_clean``, ``brl_acl_stash``,      5
            ``brl_acl_port``
-lpm_upd    ``brl_lpm_upd``, ``brl_lpm_plan``, ``brl_lpm_copy``,        8
+lpm_upd    ``brl_lpm_upd``, ``brl_lpm_plan``, ``brl_lpm_copy``,        9
            ``brl_lpm_host``, ``brl_lpm_reserve``
 alloc      ``brl_alloc``, ``brl_alloc_bank``, ``brl_alloc_run``,       4
            ``brl_alloc_quarantine``, ``brl_alloc_reserve``
@@ -106,12 +106,18 @@ Lines that move
 ---------------
 
 The RTL keeps changing after a row is drawn, so a row's line number soon
-points elsewhere. To place a row, the script looks for the newest committed
-version of the file that has the old text on the row's own line, and follows
-that line through a diff to today's file. The diff ignores whitespace and
-comments, so realigned or reformatted lines keep their row. Only when no such
-version is found does the old text have to be on its own line, or on exactly
-one line of the file. A row whose line was changed or deleted is ``line gone``.
+points elsewhere. The script places a row by its old text. Comments and
+whitespace are ignored in the compare, so realigned or reformatted lines keep
+their row. When the old text stands on exactly one line of the file, that line
+is taken. When it stands on several, the script looks for the newest committed
+version of the file that has the old text on the row's own line and follows
+that line through a diff to today's file. If the line it lands on holds the
+old text, it is taken, and otherwise the occurrence nearest the recorded line
+number is taken (the earlier one on a tie). A row is ``line gone`` only when
+its old text is on no line of the file.
+
+For example, row 13 changes ``finish = 1'b1;``, which stands on nine lines of
+``brl_acl_upd``, and the diff follow keeps it on the one it was drawn on.
 
 A row can also be moved by hand to the line that now holds its old text,
 keeping its fault. The three rows of ``brl_lpm_pipe`` were moved this way when
@@ -154,7 +160,7 @@ survived       The test ended with ``TEST PASSED``
 equivalent     Survived, and the row's eqy check proves it equivalent
 waived         Survived, and the waiver gives another reason
 not built      Verilator or the C++ compiler rejected the copy, which is no kill
-line gone      The old text can no longer be placed
+line gone      The old text is on no line of the file
 timed out      No verdict within five times the unmutated run time plus 60 s,
                and at least 120 s
 no verdict     The test stopped without a final line
@@ -181,59 +187,55 @@ one.
 Results
 -------
 
-The table holds 30 rows, numbered from 3 to 46. Sixteen rows have moved to
-``dropped.csv``, fifteen because their line is gone and row 6 because it no
-longer builds (it indexes the generate block of level 16, which does not
-exist). Rows 31 to 46 were drawn by ``draw --fill`` in their place, and the
-table was committed before they were run.
+The table holds 31 rows, numbered from 3 to 46, and 16 of them are control
+lines. Fifteen rows are in ``dropped.csv``, fourteen because their old text is
+on no line of its file and row 6 because it no longer builds (it indexes the
+generate block of level 16, which does not exist). Rows 31 to 46 were drawn by
+``draw --fill`` after rows had left, and the table was committed before they
+were run. Row 16 is the one row above 30. Its old text is still in
+``brl_lpm_upd``, so it keeps its place, and rows drawn since are never taken
+out to make room.
 
-``make mutants`` ran all 30 rows, after every unmutated unit test had passed,
-and ran the eqy check of row 5 again because the row survived. Of the 30 rows,
-27 were killed, row 5 is proved equivalent and rows 17 and 23 are waived, so
+``make mutants`` ran all 31 rows, after every unmutated unit test had passed,
+and ran the eqy check of row 5 again because the row survived. Of the 31 rows,
+28 were killed, row 5 is proved equivalent and rows 17 and 23 are waived, so
 the target passes. The places are the lines at the time of the run.
 
 ====  ========  ===============================  ==========
 Row   Kind      Place                            Result
 ====  ========  ===============================  ==========
-3     datapath  ``brl_slot_arb`` 77              killed
-4     control   ``brl_lpm_pipe`` 442             killed
-5     control   ``brl_lpm_pipe`` 177             equivalent
-9     datapath  ``brl_acl_probe`` 114            killed
-10    control   ``brl_acl_upd`` 432              killed
-13    datapath  ``brl_acl_upd`` 359              killed
-17    control   ``brl_lpm_host`` 255             waived
-21    datapath  ``brl_lpm_upd`` 394              killed
-23    datapath  ``brl_lpm_upd`` 129              waived
+3     datapath  ``brl_slot_arb`` 80              killed
+4     control   ``brl_lpm_pipe`` 579             killed
+5     control   ``brl_lpm_pipe`` 224             equivalent
+9     datapath  ``brl_acl_probe`` 129            killed
+10    control   ``brl_acl_upd`` 446              killed
+13    datapath  ``brl_acl_upd`` 372              killed
+16    control   ``brl_lpm_upd`` 422              killed
+17    control   ``brl_lpm_host`` 257             waived
+21    datapath  ``brl_lpm_upd`` 387              killed
+23    datapath  ``brl_lpm_upd`` 122              waived
 25    datapath  ``brl_lpm_host`` 164             killed
-27    control   ``brl_cmd_regs`` 287             killed
+27    control   ``brl_cmd_regs`` 291             killed
 28    control   ``brl_cmd`` 282                  killed
-29    datapath  ``brl_cmd_regs`` 241             killed
+29    datapath  ``brl_cmd_regs`` 244             killed
 30    datapath  ``brl_cmd`` 347                  killed
-31    control   ``brl_key_fifo`` 92              killed
-32    control   ``brl_key_fifo`` 108             killed
-33    control   ``brl_acl_probe`` 172            killed
-34    control   ``brl_acl_probe`` 355            killed
-35    datapath  ``brl_lpm_pipe`` 235             killed
-36    control   ``brl_acl_upd`` 588              killed
-37    datapath  ``brl_acl_clean`` 205            killed
-38    datapath  ``brl_acl_upd`` 392              killed
-39    control   ``brl_lpm_upd`` 392              killed
-40    datapath  ``brl_lpm_plan`` 272             killed
-41    datapath  ``brl_lpm_upd`` 553              killed
-42    control   ``brl_alloc`` 485                killed
-43    control   ``brl_alloc`` 573                killed
-44    datapath  ``brl_alloc`` 314                killed
+31    control   ``brl_key_fifo`` 93              killed
+32    control   ``brl_key_fifo`` 109             killed
+33    control   ``brl_acl_probe`` 192            killed
+34    control   ``brl_acl_probe`` 439            killed
+35    datapath  ``brl_lpm_pipe`` 292             killed
+36    control   ``brl_acl_upd`` 602              killed
+37    datapath  ``brl_acl_clean`` 207            killed
+38    datapath  ``brl_acl_upd`` 405              killed
+39    control   ``brl_lpm_upd`` 385              killed
+40    datapath  ``brl_lpm_plan`` 277             killed
+41    datapath  ``brl_lpm_upd`` 545              killed
+42    control   ``brl_alloc`` 487                killed
+43    control   ``brl_alloc`` 576                killed
+44    datapath  ``brl_alloc`` 316                killed
 45    datapath  ``brl_alloc_bank`` 106           killed
-46    control   ``brl_lpm_plan`` 105             killed
+46    control   ``brl_lpm_plan`` 106             killed
 ====  ========  ===============================  ==========
-
-After the tuple masks and the stashes moved into ``brl_acl_probe``, the
-eight rows of ``probe`` and ``acl_upd`` were run again with ``make mutants
-MUTANT_UNITS="probe acl_upd"``. Every one of them still finds its line, so no
-row was replaced, and all eight were killed (1,962 s on a loaded machine).
-Their places are now ``brl_acl_probe`` 129, 192 and 439 (rows 9, 33 and 34),
-``brl_acl_upd`` 446, 372, 602 and 405 (rows 10, 13, 36 and 38) and
-``brl_acl_clean`` 207 (row 37).
 
 Row 5 changes ``>=`` to ``>`` where a walk's level limit is clamped to
 ``NUM_LEVELS``. At equality the other branch loads ``walk_levels``, which is
@@ -242,6 +244,12 @@ designs down to the logic cone of ``carry_d`` and eqy proves them equal in
 about 30 s. The same check fails on a fault that does change the clamp
 (``NUM_LEVELS - 1``), so it does compare the line. eqy on the whole of
 ``brl_lpm_pipe`` with its default partitions did not finish.
+
+Row 16 lets the route engine leave ``ST_COMMIT`` in the first clock of its
+commit write, whether the node bank granted it or not. The unit test's bank
+model gives slots to lookups at random, and ``node_req_stable`` in
+``brl_lpm_upd_chk`` fires when the commit request is dropped without its
+grant.
 
 Row 17 resets ``req_way_q`` to 1. Outside a request it is read only in
 ``H_LOOK``, which follows a request, and every request loads it. This is an
@@ -262,9 +270,9 @@ mid-stream reset with their key held on the intake, which kills the row. The
 held key hits a rule in a bucket, because reset clears the live bits of the
 stash, which is in the probe.
 
-The run took 530 s on the shared 8-core machine, at a load average of 10 to
-20 with other builds and layouts beside it. The unit tests have no length
-option, so every mutant runs its test in full.
+The run took 508 s on the shared 8-core machine, at a load average of 20 to
+33 with other builds beside it. The unit tests have no length option, so every
+mutant runs its test in full.
 
 Late read data probe
 --------------------
