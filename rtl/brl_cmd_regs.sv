@@ -119,7 +119,8 @@ module brl_cmd_regs
   error_t                    last_error_q;
 
   // Port run flag
-  // The port answers from the first clock after reset, before initialization ends.
+  // The port takes transfers from the clock after this unit's reset ends, long before
+  // initialization does.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       axil_run_q <= 1'b0;
