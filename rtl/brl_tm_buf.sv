@@ -326,7 +326,9 @@ module brl_tm_buf
   // Write priority over reads
   // A write that finds no open bank waits, and in this clock we keep reads
   // off every bank with a free index, so that it finds one in the next clock.
-  assign write_short = request_count > (PORT_W + 1)'(open_count);
+  // The compare is made at the width of open_count, because all eight banks
+  // open do not fit in the width of the port count.
+  assign write_short = (BANK_W + 1)'(request_count) > open_count;
   assign read_reserved = write_short ? head_valid : '0;
 
   always_comb begin

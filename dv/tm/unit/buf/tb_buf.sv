@@ -21,6 +21,7 @@ module tb_buf;
   localparam int MODE_RATE = 1;
   localparam int MODE_DRAIN = 2;
   localparam int MODE_SHORT = 3;
+  localparam int MODE_SINGLE = 4;
 
   // Writer states
   localparam int WRITER_IDLE = 0;
@@ -111,6 +112,10 @@ module tb_buf;
   bit                                      readers_paused;
   int                                      max_spread;
   longint                                  full_waits;
+  longint                                  single_writes;
+  longint                                  single_write_waits;
+  longint                                  single_reads;
+  longint                                  single_read_holds;
 
   brl_tm_buf u_dut (
       .clk                  (clk),
@@ -170,6 +175,9 @@ module tb_buf;
     if (mode == MODE_SHORT) begin
       return 2;
     end
+    if (mode == MODE_SINGLE) begin
+      return 1;
+    end
     if (pick < 60) begin
       return 1 + $urandom % 3;
     end else if (pick < 95) begin
@@ -217,6 +225,7 @@ module tb_buf;
           ptr = flat(buf_ing_wr_ptr[port]);
           write_grants++;
           if (mode == MODE_RATE || mode == MODE_SHORT) rate_write_grants++;
+          if (mode == MODE_SINGLE) single_writes++;
           if (owned[ptr]) begin
             fail($sformatf("port %0d given cell %0d, which is in use", port, ptr));
           end
@@ -251,6 +260,7 @@ module tb_buf;
         end else begin
           write_waits++;
           if (mode == MODE_RATE || mode == MODE_SHORT) rate_write_waits++;
+          if (mode == MODE_SINGLE) single_write_waits++;
         end
       end
       if (ing_buf_free_valid[port] && buf_ing_free_ready[port]) begin
@@ -276,7 +286,8 @@ module tb_buf;
             end else begin
               writer_cells[port] = packet_cells();
               writer_done[port] = 0;
-              writer_final_beat[port] = mode == MODE_SHORT ? 0 : $urandom % CELL_BEATS;
+              writer_final_beat[port] = mode == MODE_SHORT || mode == MODE_SINGLE ? 0 :
+                  $urandom % CELL_BEATS;
               writer_abort[port] = mode == MODE_RANDOM && chance(15);
               writer_packet[port].cells.delete();
               writer_state[port] = WRITER_REQUEST;
@@ -314,6 +325,16 @@ module tb_buf;
     end
   endtask
 
+  // A read granted on the bank in this clock
+  function automatic bit read_won(input logic [BANK_W-1:0] bank);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (egr_buf_rd_valid[port] && buf_egr_rd_grant[port] && egr_buf_rd[port].ptr.bank == bank) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // Readers
   // A reader takes a whole packet, reads its first cell, then each next cell
   // at the link returned two clocks after the grant.
@@ -344,6 +365,7 @@ module tb_buf;
           ptr = reader_packet[port].cells[reader_cell[port]];
           read_grants++;
           if (mode == MODE_RATE || mode == MODE_SHORT) rate_read_grants++;
+          if (mode == MODE_SINGLE) single_reads++;
           if (!owned[ptr]) begin
             fail($sformatf("port %0d read cell %0d, which is free", port, ptr));
           end
@@ -364,6 +386,8 @@ module tb_buf;
           end
         end else if ((mode == MODE_RATE || mode == MODE_SHORT) && now >= reader_free_at[port]) begin
           rate_read_losses++;
+        end else if (mode == MODE_SINGLE && !read_won(egr_buf_rd[port].ptr.bank)) begin
+          single_read_holds++;
         end
       end
 
@@ -580,6 +604,28 @@ module tb_buf;
     $display(
         "short packets: %0d writes, %0d write waits, %0d reads, %0d clocks lost to bank conflicts",
         rate_write_grants, rate_write_waits, rate_read_grants, rate_read_losses);
+
+    // One-beat cells on every port. Each bank is then open in most clocks,
+    // and a write must never hold off a read, because no write waits. A
+    // writer asks every other clock, so the odd ports start a clock late to
+    // keep writes coming in every clock.
+    mode = MODE_SINGLE;
+    for (int port = 1; port < NUM_PORTS; port += 2) begin
+      writer_state[port] = WRITER_HOLD;
+      writer_wait[port]  = 1;
+    end
+    repeat (RATE_CYCLES) @(posedge clk);
+    drain();
+    check_all_free("one-beat traffic drained");
+    $display(
+        "one-beat cells: %0d writes, %0d write waits, %0d reads, %0d reads held off with their bank idle",
+        single_writes, single_write_waits, single_reads, single_read_holds);
+    if (single_write_waits != 0 || single_read_holds != 0) begin
+      fail("one-beat cells: a write waited or a read was held off its idle bank");
+    end
+    if (single_reads < longint'(RATE_CYCLES)) begin
+      fail("one-beat cells: fewer than one read per clock");
+    end
 
     $display("write grants %0d, write waits %0d, replays %0d, read grants %0d, packets read %0d",
              write_grants, write_waits, replays, read_grants, packets_read);
