@@ -66,11 +66,14 @@ module brl_tm_admit_peak
   count_t                        pair_peak_last_value_q;
   logic         [NUM_QUEUES-1:0] queue_peak_set_q;
   logic         [ NUM_PAIRS-1:0] pair_peak_set_q;
+  logic                          global_peak_check_q;
 
   // High-water marks
   // Each admission's queue and pair totals are compared with the stored peak
   // two clocks later. The peak written in the clock before is forwarded,
-  // because the RAM read for the next admission missed it.
+  // because the RAM read for the next admission missed it. A clear drops the
+  // admissions of the two clocks before it and keeps the one in its own
+  // clock, and the global marks below do the same.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       peak_queue_valid_q <= 1'b0;
@@ -180,9 +183,11 @@ module brl_tm_admit_peak
       pair_peak_occ_set_q <= 1'b0;
       shared_peak_q <= '0;
       cells_peak_q <= '0;
+      global_peak_check_q <= 1'b0;
     end else begin
       queue_peak_last_write_q <= queue_peak_write;
       pair_peak_last_write_q  <= pair_peak_write;
+      global_peak_check_q     <= queue_admit_write || pair_admit_write;
       if (csr_adm_occ_read) begin
         queue_peak_occ_set_q <= queue_peak_set_q[occ_index];
         pair_peak_occ_set_q  <= pair_peak_set_q[occ_index];
@@ -199,8 +204,13 @@ module brl_tm_admit_peak
         if (pair_peak_write) begin
           pair_peak_set_q[peak_pair_check_index_q] <= 1'b1;
         end
-        shared_peak_q <= larger(shared_peak_q, shared_used_q);
-        cells_peak_q  <= larger(cells_peak_q, cells_used_q);
+        // shared_used_q and cells_used_q hold an admission's result in the
+        // clock after it. Sampling them in any other clock would load cells
+        // that were admitted before a clear.
+        if (global_peak_check_q) begin
+          shared_peak_q <= larger(shared_peak_q, shared_used_q);
+          cells_peak_q  <= larger(cells_peak_q, cells_used_q);
+        end
       end
     end
   end

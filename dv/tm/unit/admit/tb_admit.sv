@@ -109,6 +109,14 @@ module tb_admit;
   int             pair_peak          [ NUM_PAIRS];
   int             shared_peak;
   int             cells_peak;
+  // A clear asked for in one step is driven in the next clock, and the peaks
+  // then count only the requests accepted from that step on.
+  bit             peak_clear_request;
+  longint         peak_clear_step;
+  // Clear placed around the decision of the next request raised by focus_port
+  bit             probe_armed;
+  int             probe_offset;
+  longint         probe_clear_step;
   int             pool_history       [   HISTORY];
   xoff_snapshot_t snapshot           [   HISTORY];
   longint         settle_until;
@@ -312,6 +320,9 @@ module tb_admit;
       default: model.pair_headroom[pair_index] += cells;
     endcase
     model.cells_used += cells;
+    if (request_accepted[port] < peak_clear_step) return;
+    shared_peak = larger(shared_peak, model.shared_used);
+    cells_peak  = larger(cells_peak, model.cells_used);
     if (pool == POOL_MIN || pool == POOL_SHARED) begin
       queue_peak[queue_index] = larger(
           queue_peak[queue_index], model.queue_min[queue_index] + model.queue_shared[queue_index]);
@@ -541,8 +552,6 @@ module tb_admit;
     end
     pool_history[slot_of(cycle-1)] = pool_now;
     snapshot[slot_of(cycle-1)] = snapshot_of();
-    shared_peak = larger(shared_peak, model.shared_used);
-    cells_peak = larger(cells_peak, model.cells_used);
 
     // xoff of this clock against the state three clocks back
     if (cycle > settle_until && cycle > 2 * POOL_LAG) begin
@@ -634,6 +643,10 @@ module tb_admit;
           ing_adm_req[port] <= request_draw(port);
           ing_adm_req_valid[port] <= 1'b1;
           request_state[port] = REQ_VALID;
+          if (probe_armed && port == focus_port) begin
+            probe_clear_step = cycle + 1 + probe_offset;
+            probe_armed = 1'b0;
+          end
         end
       end
     end
@@ -660,6 +673,18 @@ module tb_admit;
           egr_adm_rel_valid[source-NUM_PORTS] <= 1'b1;
         end
       end
+    end
+
+    // Peak clear
+    csr_adm_peak_clear <= 1'b0;
+    if (peak_clear_request || cycle == probe_clear_step) begin
+      csr_adm_peak_clear <= 1'b1;
+      peak_clear_step = cycle;
+      peak_clear_request = 1'b0;
+      queue_peak = '{default: 0};
+      pair_peak = '{default: 0};
+      shared_peak = 0;
+      cells_peak = 0;
     end
 
     // Occupancy reads, from the queue of words or at random
@@ -758,6 +783,34 @@ module tb_admit;
     occ_random = 1'b1;
   endtask
 
+  task automatic clear_peaks();
+    peak_clear_request = 1'b1;
+    while (peak_clear_request) wait_clocks(1);
+  endtask
+
+  task automatic wait_requests();
+    while (request_busy()) wait_clocks(1);
+  endtask
+
+  // One request from focus_port, with a peak clear offset clocks after its
+  // decision (before it for a negative offset)
+  task automatic probe_clear(input int offset);
+    int admitted;
+    admitted = admits_by_pool.sum();
+    probe_offset = offset;
+    probe_armed = 1'b1;
+    requests_paused = 1'b0;
+    while (probe_armed) wait_clocks(1);
+    requests_paused = 1'b1;
+    wait_requests();
+    wait_clocks(8);
+    if (admits_by_pool.sum() == admitted) begin
+      $display("ERROR: peak clear probe %0d was not admitted", offset);
+      errors++;
+    end
+    check_all_occupancy();
+  endtask
+
   task automatic traffic(input int clocks);
     requests_paused = 1'b0;
     wait_clocks(clocks);
@@ -777,6 +830,9 @@ module tb_admit;
     egr_adm_rel_valid = '0;
     csr_adm_occ_read = 1'b0;
     csr_adm_peak_clear = 1'b0;
+    peak_clear_request = 1'b0;
+    probe_armed = 1'b0;
+    probe_clear_step = -1;
     for (int port = 0; port < NUM_PORTS; port++) begin
       request_state[port] = REQ_IDLE;
       request_gap[port]   = 0;
@@ -840,6 +896,11 @@ module tb_admit;
     pair_peak = '{default: 0};
     shared_peak = 0;
     cells_peak = 0;
+    peak_clear_request = 1'b0;
+    peak_clear_step = 0;
+    probe_armed = 1'b0;
+    probe_offset = 0;
+    probe_clear_step = -1;
     pool_history = '{default: 0};
     request_gap_max = 6;
     release_chance = 20;
@@ -983,16 +1044,38 @@ module tb_admit;
     check_all_occupancy();
 
     // Peak clear
-    @(posedge clk);
-    csr_adm_peak_clear <= 1'b1;
-    @(posedge clk);
-    csr_adm_peak_clear <= 1'b0;
-    queue_peak  = '{default: 0};
-    pair_peak   = '{default: 0};
-    shared_peak = 0;
-    cells_peak  = 0;
+    clear_peaks();
     wait_clocks(4);
     check_all_occupancy();
+
+    // Peak clear with cells held. Every peak reads zero until the next
+    // admission, and then the counts right after it. The clear is also placed
+    // from one clock before to three clocks after a decision.
+    $display("phase: peak clear with cells held");
+    releases_paused = 1'b1;
+    focus_queue_chance = 0;
+    traffic(12);
+    requests_paused = 1'b1;
+    wait_requests();
+    wait_clocks(4);
+    if (model.shared_used == 0) begin
+      $display("ERROR: no shared cells held at the clear (%0d in all)", model.cells_used);
+      errors++;
+    end
+    clear_peaks();
+    wait_clocks(4);
+    check_all_occupancy();
+    focus_queue_chance = 100;
+    focus_egress = 3;
+    focus_class = '{6, 7};
+    focus_port_only = 1'b1;
+    for (int offset = -1; offset <= 3; offset++) begin
+      focus_port = (offset + 1) % NUM_PORTS;
+      probe_clear(offset);
+    end
+    focus_port_only = 1'b0;
+    focus_queue_chance = 0;
+    drain();
 
     $display("decisions checked %0d (%0d with two answers), xoff checks %0d, xoff rises %0d",
              checked_decisions, loose_decisions, checked_xoff, xoff_rises);
