@@ -100,3 +100,34 @@ yet is also listed under the README's known issues.
        of the packet flow has not had a review of its own.
      - ``tm_queue_drain`` (one packet per clock), ``tm_pause``,
        ``tm_dwrr``, ``unit_sched``, ``unit_egress``, ``unit_queue``
+   * - 8
+     - Found at the ports after the RTL was written. One class paused while
+       ports 0 to 2 each queued 200 one-beat packets for it, then the pause
+       fell with the three ports keeping one more such packet offered, one
+       write per clock in all. The egress port kept out_tvalid low for 308
+       clocks with hundreds of packets queued, and pause raised again 40
+       clocks after it fell let a packet of that class start 427 clocks
+       later, against 32. brl_tm_buf compared its write requests with the
+       open banks in three bits, where eight open banks read as none, so
+       every write kept reads off every bank and left all eight open again.
+     - high
+     - The write requests are compared with the open banks at the width of
+       the open-bank count, so reads are held off only when a write finds no
+       open bank.
+     - ``tm_buf_write_starve``, ``unit_buf`` (one-beat cells with a write
+       in every clock, where no read may be held off an idle bank)
+   * - 9
+     - Found at the registers after the RTL was written. With every egress
+       class paused and 109 cells held, a CONTROL write of 0x00020F0F set
+       QUEUE_PEAK and PAIR_PEAK to zero, but SHARED_PEAK and CELLS_PEAK read
+       109 with no admission after it. In a second run they still read the
+       132 cells held at the clear after a drain and one two-cell admission.
+       The two global marks followed the cells in use in every clock, not
+       only after admissions.
+     - low
+     - SHARED_PEAK and CELLS_PEAK are updated only in the clock after an
+       admission, when the counts hold its result. As for the queue and pair
+       marks, an admission decided in the clock of the clear counts toward
+       the new marks and earlier ones do not.
+     - ``tm_peak_clear``, ``unit_admit`` (a clear with cells held, and a
+       clear from one clock before to three clocks after a decision)
