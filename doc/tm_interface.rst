@@ -311,9 +311,10 @@ lost, and every configuration and counter register returns to its reset value.
 After the reset ends, the block fills its free lists, and ``in_tready`` stays
 low until every cell is free. That takes at most 2,100 clocks in the small
 build and 16,500 in the large one, and the STATUS register shows when it is
-done. The AXI4-Lite port answers from the first clock after the reset ends. A
-packet whose beats were cut by the reset is not delivered. A sender must start
-afresh after a reset, with a first beat.
+done. The AXI4-Lite port takes transfers from the fourth rising edge of
+``clk`` after ``rst_n`` rises, so a transfer presented earlier waits and then
+completes normally. A packet whose beats were cut by the reset is not
+delivered. A sender must start afresh after a reset, with a first beat.
 
 Rates and latency
 -----------------
@@ -398,9 +399,11 @@ BUILD     [15:0]   Cells in the buffer (2,048 or 16,384)
 BUILD     [23:16]  Cells of a largest packet (72)
 BUILD     [24]     1 in the large build
 CONTROL   [3:0]    Ingress enable of ports 0 to 3. A port that is off holds
-                   ``in_tready`` low
-CONTROL   [11:8]   Egress enable of ports 0 to 3. A port that is off starts no new
-                   packet, and a packet that has started finishes
+                   ``in_tready`` low from the clock after the write's response
+CONTROL   [11:8]   Egress enable of ports 0 to 3. A port that is off picks no new
+                   packet from the clock of the write's response. Packets it
+                   picked before start within 32 clocks while ``out_tready`` is
+                   high, and a packet that has started finishes
 CONTROL   [16]     Write 1 to clear every statistics counter, reads 0
 CONTROL   [17]     Write 1 to clear every high-water mark, reads 0
 ERROR     [0]      A lossless drop was counted
@@ -411,6 +414,9 @@ ERROR     [2]      A statistics counter saturated
 ``irq`` is high while any ``ERROR`` bit is set whose ``IRQ_MASK`` bit is set.
 An ``ERROR`` bit is set by its event and cleared only by reset or by writing 1
 to it. An event in the clock of the clearing write sets the bit again.
+
+A read of ``XOFF`` returns ``xoff`` of the clock after the one in which its
+address is taken.
 
 Class configuration
 ~~~~~~~~~~~~~~~~~~~
@@ -483,7 +489,8 @@ been taken. Every admission decision for a request accepted after the response,
 and every ``xoff`` from the clock after the response, uses the new value.
 Decisions and ``xoff`` during the write may use the old or the new value. A
 write of any other register takes effect in the clock in which its response is
-presented, two clocks after the later of its address and data transfers.
+presented, three clocks after the later of its address and data transfers, or
+four when a read address is taken in that clock.
 
 Every admission also needs the cells in use in all pools plus ``n`` to be at
 most the cells of the buffer. This check never decides while S is at least the
@@ -556,7 +563,7 @@ is taken. The high-water marks are updated by admissions, so a peak is the
 highest count right after some admission. ``CONTROL[17]`` sets them to zero,
 and they then follow the admissions after the clear. After reset and after a
 drain, every ``*_OCC``, ``PAIR_HEADROOM``, ``SHARED_USED`` and ``CELLS_USED``
-reads zero. ``SHARED_POOL`` reads zero for the first 100 clocks after reset,
-while the counters are cleared and first summed, and then the buffer less the
+reads zero. ``SHARED_POOL`` reads zero after reset until the counters have
+been cleared and first summed, at most 100 clocks, and then the buffer less the
 configured reserves. No packet is admitted in that time, because the free
 lists take longer to fill.
