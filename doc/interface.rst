@@ -200,7 +200,9 @@ of a build takes the same number of clocks, its lookup latency L from the
 build-parameter table. A request transferred in clock n never has its result
 valid before clock n + L, and its result is transferred in clock n + L when
 ``res_ready`` is high in that clock and every earlier result has left. A
-result that cannot leave waits in an internal FIFO and keeps its place.
+result that cannot leave waits in an internal FIFO and keeps its place. A
+result that has waited is valid from the clock after the result ahead of it
+has left.
 
 ``req_ready`` drops before a result could be lost, so the result port can be
 held off for any time, and no result is lost, duplicated or reordered.
@@ -526,11 +528,12 @@ outcome can be seen and both are correct.
        what they would without the write.
    * - A ``CONTROL`` write of a new default action while lookups are in
        flight
-     - Every lookup transferred after the write response gets the new action,
-       and no result transferred before the write's address and data have both
-       been accepted has it. A lookup in flight across the write can carry
-       either action, and two such results can show the old and the new
-       action in either order.
+     - Every lookup transferred in or after the clock in which the write
+       response is first presented gets the new action, and no result
+       transferred before the write's address and data have both been
+       accepted has it. A lookup in flight across the write can carry either
+       action, and two such results can show the old and the new action in
+       either order.
    * - A counter clear while commands are in flight
      - A command in flight at the clear is counted when its completion is
        transferred, after the clear.
@@ -697,7 +700,10 @@ Every bank is cut into pages of 32 granules (node words, or result slots), and
 an array never crosses a page. A route add that creates or grows a node needs
 one array per bank it touches (a child array of 1 to 16 words in the node bank
 of its level, a result array of 1 to 30 slots in the result bank), and each
-must fit inside one page.
+must fit inside one page. Each trie node is one word of its level's bank, so a
+child array holds one word per child node, and a node's result array holds one
+slot per prefix stored in the node. A /0 route sits in the root table and an
+IPv6 /128 in the host ways, and neither uses a bank.
 
 ``FREE_WORDS`` counts the granules of a bank that are in no array of the
 table. That includes the bank's delete reserve (120 words in every node bank
@@ -750,7 +756,11 @@ version, and every register then reads its reset value.
 After ``rst_n`` rises, the block spends a few clocks in its reset synchronizer
 and then clears its tables, which takes about one clock per host bucket of a
 way. During this time ``req_ready`` and ``cmd_tready`` are low and ``STATUS``
-bit 0 reads 0. The AXI4-Lite port accepts transfers from the third clock after
-``rst_n`` rises, so a transfer presented in the first clock after reset is
-accepted a few clocks later and completes normally. From the clock ``STATUS``
-bit 0 reads 1, commands and lookups are accepted.
+bit 0 reads 0. The AXI4-Lite port takes transfers from the fourth rising edge
+of ``clk`` after ``rst_n`` rises, so a transfer presented earlier waits and
+then completes normally.
+
+Once the tables are clear, ``cmd_tready`` rises, and ``req_ready`` rises with
+``cmd_tready`` or one clock later. A read of ``STATUS`` whose address is
+accepted two or more clocks before the first clock with ``cmd_tready`` high
+returns bit 0 as 0, and one accepted in that clock or later returns 1.
