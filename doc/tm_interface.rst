@@ -187,6 +187,24 @@ again once the pause falls. A packet starts in the clock in which its first
 beat is offered (``out_tvalid``). Clocks with ``out_tready`` low hold the port
 and do not count against the bound.
 
+An enabled port does not sit idle for long while a DWRR class with a nonzero
+quantum holds a packet and is not paused. With ``out_tready`` high, a packet
+starts at most ceil(9,216 / Q) + 18 clocks after the later of the clock in
+which the last beat of the packet in progress is taken and the clock in which
+the waiting packet is queued (see `Statistics counters`_). Q is the largest
+quantum among the DWRR classes of the port that hold a packet and are not
+paused. The wait comes from the DWRR rounds, which run at one per clock until
+some class has a positive deficit, and a deficit can be as low as -9,215 after
+a largest packet. With the reset quantum of 2,048 the bound is 23 clocks. A
+class with a quantum of 1 that waits alone after sending a 9,216-byte packet
+leaves the port idle for about 9,200 clocks. Strict classes do not lengthen
+the bound, because a strict pick also starts a packet.
+
+The bound assumes that each of the eight banks of the buffer (256 cells each,
+2,048 in the large build) has a free cell. That is certain while
+``CELLS_USED`` is at most 252 (2,044 in the large build). Once a bank has run
+out, a cell read can be held back for writes, and no bound is given.
+
 Admission and PFC
 -----------------
 
@@ -526,6 +544,15 @@ clock in which its address is taken. A packet is queued in the clock in which
 its descriptor enters its queue, and it is dropped in the clock in which the
 ingress reports the drop, which for an admission drop follows the answer and
 for the last-beat reasons follows the last beat.
+
+The descriptor enters its queue at most 84 clocks after the clock in which the
+packet's last beat is taken, so a read whose address is taken 134 or more
+clocks after that beat counts the packet. This holds under the buffer
+condition given under `Scheduling`_, and while no earlier packet of the same
+ingress port that failed at its last beat still has cells to return. Such a
+packet returns its cells one per clock, but only in clocks in which no
+transmitter reads the bank of the next cell, so no bound is given for the
+packets behind it on its port.
 
 ``CONTROL[16]`` sets every statistics counter to zero. An event that is less
 than 50 clocks older than the clearing write may be counted either before or

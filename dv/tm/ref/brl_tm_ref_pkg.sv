@@ -29,6 +29,9 @@ package brl_tm_ref_pkg;
   localparam int LARGEST_CELLS = 72;
   localparam int LATENCY_LIMIT = 32;
   localparam int PAUSE_LIMIT = 32;
+  localparam int QUEUED_LIMIT = 84;
+  localparam int COUNT_AGE = 50;
+  localparam int START_LIMIT = 18;
   localparam int XOFF_FOLLOW = 4;
   localparam int HR_BASE = 140;
 

@@ -156,6 +156,7 @@ module brl_tm_tests;
   `include "brl_tm_tests_regs.svh"
   `include "brl_tm_tests_path.svh"
   `include "brl_tm_tests_admit.svh"
+  `include "brl_tm_tests_bounds.svh"
 
   endclass
 
@@ -208,6 +209,7 @@ module brl_tm_tests;
   `BRL_TM_TEST(tm_reserve_removed)
   `BRL_TM_TEST(tm_idle_pairs)
   `BRL_TM_TEST(tm_error_edges)
+  `BRL_TM_TEST(tm_bounds)
 
 `undef BRL_TM_TEST
 
