@@ -187,6 +187,24 @@ again once the pause falls. A packet starts in the clock in which its first
 beat is offered (``out_tvalid``). Clocks with ``out_tready`` low hold the port
 and do not count against the bound.
 
+An enabled port does not sit idle for long while a DWRR class with a nonzero
+quantum holds a packet and is not paused. With ``out_tready`` high, a packet
+starts at most ceil(9,216 / Q) + 18 clocks after the later of the clock in
+which the last beat of the packet in progress is taken and the clock in which
+the waiting packet is queued (see `Statistics counters`_). Q is the largest
+quantum among the DWRR classes of the port that hold a packet and are not
+paused. The wait comes from the DWRR rounds, which run at one per clock until
+some class has a positive deficit, and a deficit can be as low as -9,215 after
+a largest packet. With the reset quantum of 2,048 the bound is 23 clocks. A
+class with a quantum of 1 that waits alone after sending a 9,216-byte packet
+leaves the port idle for about 9,200 clocks. Strict classes do not lengthen
+the bound, because a strict pick also starts a packet.
+
+The bound assumes that each of the eight banks of the buffer (256 cells each,
+2,048 in the large build) has a free cell. That is certain while
+``CELLS_USED`` is at most 252 (2,044 in the large build). Once a bank has run
+out, a cell read can be held back for writes, and no bound is given.
+
 Admission and PFC
 -----------------
 
@@ -311,9 +329,10 @@ lost, and every configuration and counter register returns to its reset value.
 After the reset ends, the block fills its free lists, and ``in_tready`` stays
 low until every cell is free. That takes at most 2,100 clocks in the small
 build and 16,500 in the large one, and the STATUS register shows when it is
-done. The AXI4-Lite port answers from the first clock after the reset ends. A
-packet whose beats were cut by the reset is not delivered. A sender must start
-afresh after a reset, with a first beat.
+done. The AXI4-Lite port takes transfers from the fourth rising edge of
+``clk`` after ``rst_n`` rises, so a transfer presented earlier waits and then
+completes normally. A packet whose beats were cut by the reset is not
+delivered. A sender must start afresh after a reset, with a first beat.
 
 Rates and latency
 -----------------
@@ -398,9 +417,11 @@ BUILD     [15:0]   Cells in the buffer (2,048 or 16,384)
 BUILD     [23:16]  Cells of a largest packet (72)
 BUILD     [24]     1 in the large build
 CONTROL   [3:0]    Ingress enable of ports 0 to 3. A port that is off holds
-                   ``in_tready`` low
-CONTROL   [11:8]   Egress enable of ports 0 to 3. A port that is off starts no new
-                   packet, and a packet that has started finishes
+                   ``in_tready`` low from the clock after the write's response
+CONTROL   [11:8]   Egress enable of ports 0 to 3. A port that is off picks no new
+                   packet from the clock of the write's response. Packets it
+                   picked before start within 32 clocks while ``out_tready`` is
+                   high, and a packet that has started finishes
 CONTROL   [16]     Write 1 to clear every statistics counter, reads 0
 CONTROL   [17]     Write 1 to clear every high-water mark, reads 0
 ERROR     [0]      A lossless drop was counted
@@ -411,6 +432,9 @@ ERROR     [2]      A statistics counter saturated
 ``irq`` is high while any ``ERROR`` bit is set whose ``IRQ_MASK`` bit is set.
 An ``ERROR`` bit is set by its event and cleared only by reset or by writing 1
 to it. An event in the clock of the clearing write sets the bit again.
+
+A read of ``XOFF`` returns ``xoff`` of the clock after the one in which its
+address is taken.
 
 Class configuration
 ~~~~~~~~~~~~~~~~~~~
@@ -483,7 +507,8 @@ been taken. Every admission decision for a request accepted after the response,
 and every ``xoff`` from the clock after the response, uses the new value.
 Decisions and ``xoff`` during the write may use the old or the new value. A
 write of any other register takes effect in the clock in which its response is
-presented, two clocks after the later of its address and data transfers.
+presented, three clocks after the later of its address and data transfers, or
+four when a read address is taken in that clock.
 
 Every admission also needs the cells in use in all pools plus ``n`` to be at
 most the cells of the buffer. This check never decides while S is at least the
@@ -519,6 +544,15 @@ clock in which its address is taken. A packet is queued in the clock in which
 its descriptor enters its queue, and it is dropped in the clock in which the
 ingress reports the drop, which for an admission drop follows the answer and
 for the last-beat reasons follows the last beat.
+
+The descriptor enters its queue at most 84 clocks after the clock in which the
+packet's last beat is taken, so a read whose address is taken 134 or more
+clocks after that beat counts the packet. This holds under the buffer
+condition given under `Scheduling`_, and while no earlier packet of the same
+ingress port that failed at its last beat still has cells to return. Such a
+packet returns its cells one per clock, but only in clocks in which no
+transmitter reads the bank of the next cell, so no bound is given for the
+packets behind it on its port.
 
 ``CONTROL[16]`` sets every statistics counter to zero. An event that is less
 than 50 clocks older than the clearing write may be counted either before or
@@ -556,7 +590,7 @@ is taken. The high-water marks are updated by admissions, so a peak is the
 highest count right after some admission. ``CONTROL[17]`` sets them to zero,
 and they then follow the admissions after the clear. After reset and after a
 drain, every ``*_OCC``, ``PAIR_HEADROOM``, ``SHARED_USED`` and ``CELLS_USED``
-reads zero. ``SHARED_POOL`` reads zero for the first 100 clocks after reset,
-while the counters are cleared and first summed, and then the buffer less the
+reads zero. ``SHARED_POOL`` reads zero after reset until the counters have
+been cleared and first summed, at most 100 clocks, and then the buffer less the
 configured reserves. No packet is admitted in that time, because the free
 lists take longer to fill.
