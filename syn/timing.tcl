@@ -98,6 +98,95 @@ if { $stage == "1_synth" } {
     incr large_banks
   }
   puts $summary "banks_over_32 $large_banks"
+
+  # Port budgets
+  # Each port is put on the row of syn/ports.tcl whose delays it has in the
+  # constraints that the timer read, so a row count shows what was applied
+  # rather than what the boundary rule meant.
+  source $::env(BRL_ROOT)/syn/ports.tcl
+  set design [current_design]
+  puts $summary "design $design"
+  puts $summary "block_top [expr {$design in {brl_top brl_tm_top}}]"
+
+  set file [open $::env(RESULTS_DIR)/$stage.sdc]
+  foreach line [split [read $file] "\n"] {
+    if { [regexp {^set_(input|output)_delay (-?[0-9.]+) (.*)\[get_ports \{(.+)\}\]$} $line -> kind value options names] } {
+      set bounds {max min}
+      regexp -- {-(max|min) } $options -> bounds
+      foreach name $names {
+        foreach bound $bounds {
+          set delay($kind,$bound,$name) [expr {round($value)}]
+        }
+      }
+    }
+  }
+  close $file
+
+  foreach {boundary input_max input_min output_max output_min} $::brl_port_budgets {
+    set row(input,$input_max,$input_min) $boundary
+    set row(output,$output_max,$output_min) $boundary
+    set count($boundary,input) 0
+    set count($boundary,output) 0
+  }
+  set count(none,input) 0
+  set count(none,output) 0
+  foreach {kind ports} [list input [all_inputs -no_clocks] output [all_outputs]] {
+    foreach port $ports {
+      set name [get_full_name $port]
+      set boundary none
+      if { [info exists delay($kind,max,$name)] && [info exists delay($kind,min,$name)] } {
+        set key $kind,$delay($kind,max,$name),$delay($kind,min,$name)
+        if { [info exists row($key)] } {
+          set boundary $row($key)
+        }
+        if { $kind == "input" } {
+          lappend inputs_at($delay(input,max,$name)) $port
+        }
+      }
+      incr count($boundary,$kind)
+    }
+  }
+  foreach {boundary input_max input_min output_max output_min} $::brl_port_budgets {
+    puts $summary "port_budget $boundary $input_max $input_min $output_max $output_min\
+      $count($boundary,input) $count($boundary,output)"
+  }
+  puts $summary "off_table_ports [expr {$count(none,input) + $count(none,output)}]"
+  foreach {kind flags} {inputs {1 0} outputs {0 1}} {
+    set problems 0
+    foreach problem [sta::check_timing_cmd {*}$flags 0 0 0 0 0] {
+      incr problems [expr {[llength $problem] - 1}]
+    }
+    puts $summary "unconstrained_$kind $problems"
+  }
+  set rst_paths [find_timing_paths -path_delay min_max -from [get_ports rst_n] \
+    -group_path_count 1 -endpoint_path_count 1]
+  puts $summary "rst_n_timed_paths [llength $rst_paths]"
+
+  # A path from an input port to an output port leaves its logic the required
+  # time at the output less the delay at the input, which must not be negative.
+  set over_budget 0
+  set least ""
+  set output_count [llength [all_outputs]]
+  foreach input_max [array names inputs_at] {
+    foreach path_end [find_timing_paths -path_delay max -from $inputs_at($input_max) -to [all_outputs] \
+        -group_path_count $output_count -endpoint_path_count 1] {
+      set pins [[$path_end path] pins]
+      set from [get_full_name [lindex $pins end]]
+      set to [get_full_name [lindex $pins 0]]
+      set left [expr {round([sta::time_sta_ui [$path_end data_required_time]] - $input_max)}]
+      if { $left < 0 } {
+        incr over_budget
+        puts $summary "over_budget $from $to $left"
+      }
+      if { $least == "" || $left < [lindex $least end] } {
+        set least [list $from $to $left]
+      }
+    }
+  }
+  if { $least != "" } {
+    puts $summary "inout_least $least"
+  }
+  puts $summary "over_budget_paths $over_budget"
   close $summary
 }
 
