@@ -184,7 +184,7 @@ if { $stage == "1_synth" } {
     }
   }
   if { $least != "" } {
-    puts $summary "inout_least $least"
+    puts $summary "inout_least [join $least]"
   }
   puts $summary "over_budget_paths $over_budget"
   close $summary
