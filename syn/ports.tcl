@@ -10,6 +10,15 @@
 # 600 ps in the sender, 300 ps of wire, 450 ps in brl_slot_arb, 300 ps of wire
 # and 800 ps in the receiver.
 #
+# The ACL engine's read-back is combinational in both units. brl_acl_upd
+# drives aclupd_probe_tuple from its command register, brl_acl_probe muxes
+# that tuple's mask and next stash entry onto its read-back ports, and the
+# engine compares them into its flops in the same clock. The path crosses the
+# boundary twice, so we split it five ways: 300 ps in the engine before the
+# tuple port, 300 ps of wire, 600 ps in the probe, 300 ps of wire and 950 ps in
+# the engine after the read-back ports. The probe's row holds its tuple input
+# and read-back outputs, and the engine's row the mirror.
+#
 # The minimum input delay is about the clock-to-output of a platform flop at
 # BC. The minimum output delay of -20 ps makes the sender hold its data that
 # long after the edge on top of the 20 ps hold uncertainty, which is what the
@@ -21,6 +30,8 @@ set ::brl_port_budgets {
   unit            1100       40         1650        -20
   arbiter_inside  900        40         1100        -20
   arbiter_outside 1650       40         1850        -20
+  readback_probe  600        40         1250        -20
+  readback_engine 1500       40         2150        -20
 }
 
 # Boundary of each port
@@ -38,6 +49,14 @@ proc brl_port_boundary { port } {
   }
   if { [regexp {^arb_|^[a-z]+_arb_} $name] } {
     return arbiter_outside
+  }
+  if { [regexp {^(aclupd_probe_tuple|probe_aclupd_(mask|stash_))} $name] } {
+    if { $design == "brl_acl_probe" } {
+      return readback_probe
+    }
+    if { $design == "brl_acl_upd" } {
+      return readback_engine
+    }
   }
   return unit
 }
