@@ -19,6 +19,11 @@
 # the engine after the read-back ports. The probe's row holds its tuple input
 # and read-back outputs, and the engine's row the mirror.
 #
+# brl_cmd's default action reaches brl_lpm_pipe's merge register through the
+# probe's result mux on a miss. We give it 250 ps in brl_cmd, 300 ps of wire,
+# 250 ps in the probe and 300 ps of wire, which leaves the pipe its usual
+# 1,350 ps. Its row is the probe's input and brl_cmd's output.
+#
 # The minimum input delay is about the clock-to-output of a platform flop at
 # BC. The minimum output delay of -20 ps makes the sender hold its data that
 # long after the edge on top of the 20 ps hold uncertainty, which is what the
@@ -32,6 +37,7 @@ set ::brl_port_budgets {
   arbiter_outside 1650       40         1850        -20
   readback_probe  600        40         1250        -20
   readback_engine 1500       40         2150        -20
+  default_action  550        40         2200        -20
 }
 
 # Boundary of each port
@@ -49,6 +55,9 @@ proc brl_port_boundary { port } {
   }
   if { [regexp {^arb_|^[a-z]+_arb_} $name] } {
     return arbiter_outside
+  }
+  if { [regexp {^cmd_default_action} $name] } {
+    return default_action
   }
   if { [regexp {^(aclupd_probe_tuple|probe_aclupd_(mask|stash_))} $name] } {
     if { $design == "brl_acl_probe" } {
