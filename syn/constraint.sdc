@@ -21,9 +21,9 @@ set_clock_uncertainty -hold 20 [get_clocks clk]
 source $::env(BRL_ROOT)/syn/ports.tcl
 brl_port_delays {}
 
-# The block's rst_n reaches only the reset synchronizer and has no path to
-# time. A unit alone gets its rst_n from the synchronizer's flop, so its
+# The rst_n of a block top reaches only its reset synchronizer and has no path
+# to time. A unit alone gets its rst_n from the synchronizer's flop, so its
 # recovery and removal checks stay in.
-if { [current_design] == "brl_top" } {
+if { [current_design] in $::brl_block_tops } {
   set_false_path -from [get_ports rst_n]
 }

@@ -40,14 +40,22 @@ set ::brl_port_budgets {
   default_action  550        40         2200        -20
 }
 
+# Designs whose ports are the block boundary
+set ::brl_block_tops {brl_top brl_tm_top}
+
 # Boundary of each port
-# Ports of brl_top are the block boundary. Port names start with the unit
-# that drives them and then the unit that takes them, so the slot arbiter's
-# neighbours are told apart by the arb word.
+# Port names start with the unit that drives them and then the unit that
+# takes them, so the slot arbiter's neighbours are told apart by the arb word.
+# A unit alone keeps the block row on the ports that its block exposes. In
+# Barite-TM xoff leaves brl_tm_admit for brl_tm_csr as well as the block, so it
+# stays on the unit row, whose delays are the tighter of the two on both checks.
 proc brl_port_boundary { port } {
   set name [get_full_name $port]
   set design [current_design]
-  if { [regexp {^(cmd_t|cpl_t|axil_|req_|res_)} $name] || $design == "brl_top" } {
+  if { $design in $::brl_block_tops || [regexp {^(cmd_t|cpl_t|axil_|req_|res_)} $name] } {
+    return block
+  }
+  if { [string match brl_tm_* $design] && [regexp {^(in_t|out_t|s_axil_|pause|irq)} $name] } {
     return block
   }
   if { $design == "brl_slot_arb" } {
