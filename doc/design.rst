@@ -511,23 +511,21 @@ Signal                          From     Bits   Use
 ``probe_aclupd_stash_key``                      tuple that reaches the head in the next clock
 ==============================  =======  =====  =================================================
 
-The engine takes the read-back in the clock it drives the tuple, and no path
-runs from a read-back port to one of its output ports. A path that went out
-of the probe, through the engine and back in one clock would have to fit two
-port budgets. The first version of this boundary read back the stash head
-itself and wrote the deleted entry back from it, and ``make synth BUILD=small
-UNIT=brl_acl_upd`` missed setup by 54 ps on that path. The engine therefore
-compares the entry next to the head and registers the result, and in the
-next clock, when that entry is at the head, it writes a new rule or sends
-the clear from its flops. The mask read-back only feeds the decode decision,
-which ends at the engine's flops.
+The engine takes the read-back in the clock it drives the tuple, so a path
+runs from the engine's command register through the probe's tuple mux and
+back into the engine's compares in one clock. The first version of this
+boundary read back the stash head itself and wrote the deleted entry back
+from it, and ``make synth BUILD=small UNIT=brl_acl_upd`` missed setup by
+54 ps on that path. The engine therefore compares the entry next to the head
+and registers the result, and in the next clock, when that entry is at the
+head, it writes a new rule or sends the clear from its flops. The mask
+read-back only feeds the decode decision, which ends at the engine's flops,
+so no path runs from a read-back port to an output port of the engine.
 
-The probe still has such a path on its own side. In ``make synth BUILD=small
-UNIT=brl_acl_probe`` the tuple select goes from its input port through the
-stash mux to ``probe_aclupd_stash_key`` and misses setup by 42 ps against the
-two port budgets. The fix, not made yet, is to register the entry two places
-from the head, which is next to the head one clock later, so that the
-read-back leaves the probe from flops.
+The path still crosses the boundary twice, and the tuple and read-back ports
+have budgets of their own on both sides ("Ports and constraints"). We keep
+the read-back combinational rather than register it in the probe, which would
+give the engine its compares a clock later and change its command sequence.
 
 The split leaves each unit with about 4,000 port bits in both builds, where
 the earlier boundary, with every mask, every stash entry and every tuple's
@@ -986,6 +984,16 @@ The reset removal slack of ``make synth`` is taken with an ideal clock and
 will change with the skew of a real clock tree, which only the units laid out
 alone have had.
 
+``make synth`` also checks the port budgets ("Ports and constraints") against
+the netlist. It counts the input and output ports on each row of the budget
+table by the delays that the timer read, and it reports the least time that
+the budgets leave for the logic of any path from an input port to an output
+port, which is the required time at the output less the input delay. The
+step fails when a port has no delay or delays of no row, when such a path is
+left less than 0 ps (its input and output delays and the setup uncertainty
+add up to the period or more), or when ``brl_top`` or ``brl_tm_top`` has a
+port off the block row or a timed ``rst_n``.
+
 Unit layouts
 ~~~~~~~~~~~~
 
@@ -1171,15 +1179,25 @@ receiver's input delay is the sender's share plus the wire. Units that each
 meet their budgets therefore meet the path between them. A port's boundary
 follows from its name, which starts with the unit that drives it.
 
-==============================  ===================  ===================  ==========================
+==============================  ===================  ===================  ===============================
 Boundary                        Input delay,         Output delay,        Ports
                                 maximum              maximum
-==============================  ===================  ===================  ==========================
-Block                           1,000 ps             1,000 ps             ports of ``brl_top``
+==============================  ===================  ===================  ===============================
+Block                           1,000 ps             1,000 ps             every port of ``brl_top`` and
+                                                                          ``brl_tm_top``, and the block's
+                                                                          own ports on a unit alone
 Between two units               1,100 ps             1,650 ps             all others
 Arbiter, in ``brl_slot_arb``    900 ps               1,100 ps             every port of the arbiter
 Arbiter, in its neighbours      1,650 ps             1,850 ps             ``arb_*`` and ``*_arb_*``
-==============================  ===================  ===================  ==========================
+ACL read-back, in the probe     600 ps               1,250 ps             ``aclupd_probe_tuple``,
+                                                                          ``probe_aclupd_mask``,
+                                                                          ``probe_aclupd_stash_*``
+ACL read-back, in the engine    1,500 ps             2,150 ps             the same ports of
+                                                                          ``brl_acl_upd``
+Default action                  550 ps               2,200 ps             ``cmd_default_action``, in
+                                                                          ``brl_acl_probe`` and
+                                                                          ``brl_cmd``
+==============================  ===================  ===================  ===============================
 
 Between two units the sender gets 800 ps, the wire 300 ps and the receiver
 1,350 ps. The arbiter's grants are combinational from the engines' valids and
@@ -1187,6 +1205,30 @@ the pipes' use bits, so a path through it is split four ways: 600 ps in the
 sender, 300 ps of wire on each side, 450 ps in ``brl_slot_arb`` and 800 ps in
 the receiver. The block ports keep the block's own budget of 1,000 ps outside
 on each side.
+
+The ACL read-back leaves ``brl_acl_upd``'s command register on
+``aclupd_probe_tuple``, goes through the probe's mask and stash muxes and
+comes back into the engine's compares in the same clock. With the unit row on
+both of the probe's ports, its mux had 2,500 - 50 - 1,100 - 1,650 = -300 ps.
+The path is split five ways instead: 300 ps in the engine up to the tuple
+port, 300 ps of wire, 600 ps in the probe, 300 ps of wire and 950 ps in the
+engine after the read-back ports. Each side's delay is the other side's share
+plus the wires. For example, the probe's output delay of 1,250 ps on
+``probe_aclupd_mask`` is the wire and the engine's 950 ps, and the engine's
+input delay of 1,500 ps on the same port is its own 300 ps, both wires and
+the probe's 600 ps.
+
+On a miss the probe puts ``brl_cmd``'s default action on
+``probe_pipe_result`` through two gates, so the default action runs from a
+register of ``brl_cmd`` through the probe to the merge register of
+``brl_lpm_pipe``. It gets 250 ps in ``brl_cmd``, 300 ps of wire, 250 ps in the
+probe and 300 ps of wire, which leaves the pipe the 1,350 ps of the unit row.
+
+A unit alone keeps the block row on the ports that its block exposes, for
+example ``req_*`` on ``brl_key`` or ``out_t*`` on ``brl_tm_egress``. The
+exception is ``xoff``, which ``brl_tm_admit`` drives to ``brl_tm_csr`` as well
+as out of the block. It stays on the unit row, whose delays are the tighter
+ones for both setup and hold.
 
 ======================  ===========  ==============================================
 Constraint              Value        Reason
@@ -1204,8 +1246,8 @@ Port delay reference    measured     clock pin of the register at the median
 Setup uncertainty       50 ps        jitter and on-chip variation
 Hold uncertainty        20 ps        on-chip variation only
 Hold repair margin      20 ps        routed BC hold can end below the repair's view
-Block ``rst_n``         false path   reaches only the reset synchronizer, which
-                                     times its own release
+``rst_n`` of a block    false path   reaches only the reset synchronizer, which
+top                                  times its own release
 ======================  ===========  ==============================================
 
 A hold check launches and captures on the same clock edge, so jitter does not

@@ -300,3 +300,27 @@ pass yet is also listed under the README's known issues.
        ``make formal`` (``brl_acl_move``), ``make mutants``, and the port
        bits of both units in the microarchitecture notes under "Engine and
        probe boundary"
+   * - 25
+     - ``brl_acl_probe`` took the unit row of the port budgets on its
+       read-back boundary, 1,100 ps in on ``aclupd_probe_tuple`` and 1,650 ps
+       out on ``probe_aclupd_mask``, ``probe_aclupd_stash_live`` and
+       ``probe_aclupd_stash_key``, which its tuple mux joins with no flop
+       between. That left the mux 2,500 - 50 - 1,100 - 1,650 = -300 ps, so no
+       layout of the unit alone could close. The netlist of ``make synth
+       BUILD=small UNIT=brl_acl_probe``, timed with those budgets, missed
+       setup by 715 ps from the tuple to the stash key. The default action, from ``cmd_default_action`` to
+       ``probe_pipe_result``, was left -300 ps as well.
+     - high
+     - The read-back path gets a row on each side and is split five ways:
+       300 ps in ``brl_acl_upd`` up to the tuple port, 300 ps of wire, 600 ps
+       in the probe, 300 ps of wire and 950 ps in the engine. The default
+       action gets 250 ps in ``brl_cmd``, 300 ps of wire, 250 ps in the probe
+       and 300 ps of wire. ``make synth`` now fails when the budgets of a path
+       from an input port to an output port leave its logic less than 0 ps.
+     - ``make synth BUILD=small UNIT=brl_acl_probe`` (+185 ps from the tuple
+       to the stash key, the unit's worst setup slack) and ``make synth
+       BUILD=small UNIT=brl_acl_upd`` (read-back to the decode +177 ps,
+       command register to the tuple port +134 ps). The engine's worst setup
+       slack, -165 ps from ``arb_aclupd_grant`` to its entry counts, is on
+       the arbiter boundary and not covered by this row. Neither unit has
+       been laid out with these budgets.
