@@ -153,3 +153,20 @@ two-input multiplexers before any control. Letting a bank serve only one read
 at a time would cut this to about 13K, but it cost 3% to 6% of the read clocks
 on long packets in the unit test, which the 99% line-rate target does not
 allow. A narrower design has not been found yet.
+
+``make synth BLOCK=tm`` takes the engine's constraint file and port budgets
+(Barite-LPM microarchitecture, "Ports and constraints"). Every port of
+``brl_tm_top`` is on the block row, with 1,000 ps of input and output delay,
+and its ``rst_n`` is a false path because it reaches only ``brl_rst_sync``. A
+unit synthesized alone with ``UNIT=`` keeps the block row on the block's own
+ports (``in_t*``, ``out_t*``, ``s_axil_*``, ``pause`` and ``irq``) and takes the
+unit row on the others. ``xoff`` stays on the unit row in ``brl_tm_admit``
+because it also feeds ``brl_tm_csr``.
+
+Note that the unit row assumes a flop on one side of every port, and some
+paths cross a unit from one neighbour to another in one clock. In ``make synth
+BLOCK=tm BUILD=small UNIT=brl_tm_egress`` the path from ``que_port_desc`` to
+``egr_sch_pick_ok`` is left -300 ps by the two unit rows and misses setup by
+893 ps, so that run fails its port budget check. Such paths need a split of
+their own, as the engine's ACL read-back has, before a unit of the traffic
+manager can be laid out alone.

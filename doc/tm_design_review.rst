@@ -100,3 +100,24 @@ yet is also listed under the README's known issues.
        of the packet flow has not had a review of its own.
      - ``tm_queue_drain`` (one packet per clock), ``tm_pause``,
        ``tm_dwrr``, ``unit_sched``, ``unit_egress``, ``unit_queue``
+   * - 8
+     - Found after the RTL was written. The port budgets gave the block row
+       only to the engine's port names and to ``brl_top``, so every port of
+       ``brl_tm_top`` took the unit row (1,100 ps in, 1,650 ps and -20 ps
+       out). Its outputs had 650 ps less for setup and a hold check 20 ps
+       tighter than the block's rule, and its ``rst_n``, which reaches only
+       ``brl_rst_sync``, was timed. ``make synth BLOCK=tm BUILD=small``
+       reported -8 ps of removal at the ``rst_n`` port.
+     - medium
+     - ``brl_tm_top`` gets the block row and the ``rst_n`` false path, as
+       ``brl_top`` does. A unit synthesized alone keeps the block row on the
+       block's own ports, and ``xoff`` stays on the unit row in
+       ``brl_tm_admit`` because it also feeds ``brl_tm_csr``. ``make synth``
+       now fails when a block top has a port off the block row or a timed
+       ``rst_n``.
+     - ``make synth BLOCK=tm BUILD=small`` (not yet run with these
+       constraints) and ``make synth BLOCK=tm BUILD=small UNIT=brl_tm_egress``
+       (``out_tready`` and the 295 output bits of ``out_t*`` on the block
+       row, where all 636 ports were on the unit row). That unit run still
+       fails the new check, on a path through the unit from
+       ``que_port_desc`` to ``egr_sch_pick_ok``.
