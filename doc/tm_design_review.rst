@@ -100,7 +100,7 @@ yet is also listed under the README's known issues.
        of the packet flow has not had a review of its own.
      - ``tm_queue_drain`` (one packet per clock), ``tm_pause``,
        ``tm_dwrr``, ``unit_sched``, ``unit_egress``, ``unit_queue``
-   * - 8
+   * - 10
      - Found after the RTL was written. The port budgets gave the block row
        only to the engine's port names and to ``brl_top``, so every port of
        ``brl_tm_top`` took the unit row (1,100 ps in, 1,650 ps and -20 ps
