@@ -10,6 +10,20 @@
 # 600 ps in the sender, 300 ps of wire, 450 ps in brl_slot_arb, 300 ps of wire
 # and 800 ps in the receiver.
 #
+# The ACL engine's read-back is combinational in both units. brl_acl_upd
+# drives aclupd_probe_tuple from its command register, brl_acl_probe muxes
+# that tuple's mask and next stash entry onto its read-back ports, and the
+# engine compares them into its flops in the same clock. The path crosses the
+# boundary twice, so we split it five ways: 300 ps in the engine before the
+# tuple port, 300 ps of wire, 600 ps in the probe, 300 ps of wire and 950 ps in
+# the engine after the read-back ports. The probe's row holds its tuple input
+# and read-back outputs, and the engine's row the mirror.
+#
+# brl_cmd's default action reaches brl_lpm_pipe's merge register through the
+# probe's result mux on a miss. We give it 250 ps in brl_cmd, 300 ps of wire,
+# 250 ps in the probe and 300 ps of wire, which leaves the pipe its usual
+# 1,350 ps. Its row is the probe's input and brl_cmd's output.
+#
 # The minimum input delay is about the clock-to-output of a platform flop at
 # BC. The minimum output delay of -20 ps makes the sender hold its data that
 # long after the edge on top of the 20 ps hold uncertainty, which is what the
@@ -21,16 +35,27 @@ set ::brl_port_budgets {
   unit            1100       40         1650        -20
   arbiter_inside  900        40         1100        -20
   arbiter_outside 1650       40         1850        -20
+  readback_probe  600        40         1250        -20
+  readback_engine 1500       40         2150        -20
+  default_action  550        40         2200        -20
 }
 
+# Designs whose ports are the block boundary
+set ::brl_block_tops {brl_top brl_tm_top}
+
 # Boundary of each port
-# Ports of brl_top are the block boundary. Port names start with the unit
-# that drives them and then the unit that takes them, so the slot arbiter's
-# neighbours are told apart by the arb word.
+# Port names start with the unit that drives them and then the unit that
+# takes them, so the slot arbiter's neighbours are told apart by the arb word.
+# A unit alone keeps the block row on the ports that its block exposes. In
+# Barite-TM xoff leaves brl_tm_admit for brl_tm_csr as well as the block, so it
+# stays on the unit row, whose delays are the tighter of the two on both checks.
 proc brl_port_boundary { port } {
   set name [get_full_name $port]
   set design [current_design]
-  if { [regexp {^(cmd_t|cpl_t|axil_|req_|res_)} $name] || $design == "brl_top" } {
+  if { $design in $::brl_block_tops || [regexp {^(cmd_t|cpl_t|axil_|req_|res_)} $name] } {
+    return block
+  }
+  if { [string match brl_tm_* $design] && [regexp {^(in_t|out_t|s_axil_|pause|irq)} $name] } {
     return block
   }
   if { $design == "brl_slot_arb" } {
@@ -38,6 +63,17 @@ proc brl_port_boundary { port } {
   }
   if { [regexp {^arb_|^[a-z]+_arb_} $name] } {
     return arbiter_outside
+  }
+  if { [regexp {^cmd_default_action} $name] } {
+    return default_action
+  }
+  if { [regexp {^(aclupd_probe_tuple|probe_aclupd_(mask|stash_))} $name] } {
+    if { $design == "brl_acl_probe" } {
+      return readback_probe
+    }
+    if { $design == "brl_acl_upd" } {
+      return readback_engine
+    }
   }
   return unit
 }
