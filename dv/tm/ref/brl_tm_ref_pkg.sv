@@ -179,6 +179,12 @@ package brl_tm_ref_pkg;
   int pool_of[int];
   bit xoff_state[PAIRS];
 
+  // High-water marks, raised by admissions only and zeroed by CONTROL[17]
+  int queue_peak[QUEUES];
+  int pair_peak[PAIRS];
+  int shared_peak;
+  int cells_peak;
+
   // The model's functions are static methods, so that Verilator compiles each
   // once rather than inlining it, with its loops unrolled, at every call.
   class model;
@@ -674,6 +680,27 @@ package brl_tm_ref_pkg;
       end
       shared_used = 0;
       pool_of.delete();
+      peak_clear();
+    endfunction
+
+    static function automatic void peak_clear();
+      for (int k = 0; k < QUEUES; k++) begin
+        queue_peak[k] = 0;
+        pair_peak[k]  = 0;
+      end
+      shared_peak = 0;
+      cells_peak  = 0;
+    endfunction
+
+    // A queue counts its MIN and shared cells, and a pair its reserve, shared
+    // and headroom cells
+    static function automatic void peak_update(int q, int pair);
+      if (min_held[q] + queue_shared[q] > queue_peak[q])
+        queue_peak[q] = min_held[q] + queue_shared[q];
+      if (reserve_held[pair] + pair_shared[pair] + headroom_held[pair] > pair_peak[pair])
+        pair_peak[pair] = reserve_held[pair] + pair_shared[pair] + headroom_held[pair];
+      if (shared_used > shared_peak) shared_peak = shared_used;
+      if (cells_used() > cells_peak) cells_peak = cells_used();
     endfunction
 
     static function automatic int shared_pool();
@@ -758,6 +785,7 @@ package brl_tm_ref_pkg;
         POOL_RESERVE: reserve_held[pair] += n;
         default: headroom_held[pair] += n;
       endcase
+      peak_update(q, pair);
     endfunction
 
     static function automatic void release_cells(int id);
@@ -924,6 +952,10 @@ package brl_tm_ref_pkg;
 
   function automatic void occupancy_clear();
     model::occupancy_clear();
+  endfunction
+
+  function automatic void peak_clear();
+    model::peak_clear();
   endfunction
 
   function automatic int shared_pool();

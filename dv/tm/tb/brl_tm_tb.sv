@@ -122,7 +122,8 @@ module brl_tm_tb;
   always @(posedge clk) begin
     for (int p = 0; p < PORTS; p++)
     for (int c = 0; c < CLASSES; c++) begin
-      if (pause_flip_per_mille != 0 && $urandom_range(999) < pause_flip_per_mille)
+      if (pause_flip_per_mille != 0 && pause_flip_classes[p][c] &&
+          $urandom_range(999) < pause_flip_per_mille)
         pause_level[p][c] = !pause_level[p][c];
       pause[p][c] <= pause_level[p][c];
     end

@@ -91,9 +91,11 @@ package brl_tm_tb_pkg;
   longint out_last_cycle[PORTS];
   int pause_start_worst[PORTS];
 
-  // Pause drive, and random pause with a chance per clock of a change
+  // Pause drive, and random pause with a chance per clock of a change on the
+  // classes that pause_flip_classes marks
   bit pause_level[PORTS][CLASSES];
   int pause_flip_per_mille;
+  bit [CLASSES-1:0] pause_flip_classes[PORTS];
 
   // xoff seen at the ports
   longint xoff_rises[PORTS][CLASSES];
@@ -126,6 +128,7 @@ package brl_tm_tb_pkg;
       sender_hold[p] = 1'b0;
       ready_percent[p] = 100;
       ready_hold[p] = 1'b0;
+      pause_flip_classes[p] = '1;
     end
     pause_flip_per_mille = 0;
     error_expected = '0;
