@@ -208,6 +208,7 @@ module brl_tm_tests;
   `BRL_TM_TEST(tm_reserve_removed)
   `BRL_TM_TEST(tm_idle_pairs)
   `BRL_TM_TEST(tm_error_edges)
+  `BRL_TM_TEST(tm_buf_write_starve)
 
 `undef BRL_TM_TEST
 

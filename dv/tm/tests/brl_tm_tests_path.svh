@@ -427,6 +427,265 @@
                     pause_start_worst[p], PAUSE_LIMIT);
   endtask
 
+  // Egress idle watch
+  // A port is idle in a clock with out_tready high and out_tvalid low. It may
+  // stay idle for at most IDLE_LIMIT clocks in a row while it owes a packet,
+  // meaning that a class of the port has had its pause low, and the oldest
+  // packet of one of its flows has been in the block, for longer than the
+  // idle latency limit. The four ports share one dequeue per clock, so a port
+  // can lose a few clocks to the others, and 16 leaves room for that.
+  localparam int IDLE_LIMIT = 16;
+
+  static bit idle_watching;
+  static string idle_phase;
+  static int idle_run[PORTS];
+  static int idle_worst[PORTS];
+  static longint pause_seen[PORTS][CLASSES];
+
+  static function automatic bit port_owes(int port);
+    int flow;
+    for (int c = 0; c < CLASSES; c++) begin
+      if (cycle - pause_seen[port][c] <= LATENCY_LIMIT) continue;
+      if (!class_cfg[c].strict && quantum[port][c] == 0) continue;
+      for (int i = 0; i < PORTS; i++) begin
+        flow = QUEUES * i + queue_of(port, c);
+        if (flow_list[flow].size() != 0 &&
+            cycle - packets[flow_list[flow][0]].last_in > LATENCY_LIMIT)
+          return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  static task automatic idle_watch();
+    for (int p = 0; p < PORTS; p++) begin
+      idle_run[p] = 0;
+      idle_worst[p] = 0;
+      for (int c = 0; c < CLASSES; c++) pause_seen[p][c] = cycle;
+    end
+    while (idle_watching) begin
+      @(negedge brl_tm_tb.clk);
+      for (int p = 0; p < PORTS; p++) begin
+        for (int c = 0; c < CLASSES; c++) if (brl_tm_tb.pause[p][c]) pause_seen[p][c] = cycle;
+        if (brl_tm_tb.out_tready[p] && !brl_tm_tb.out_tvalid[p] && port_owes(p)) begin
+          idle_run[p]++;
+          if (idle_run[p] > idle_worst[p]) idle_worst[p] = idle_run[p];
+          if (idle_run[p] == IDLE_LIMIT + 1)
+            fail($sformatf("%s: egress %0d idle for %0d clocks while it owes a packet",
+                           idle_phase, p, idle_run[p]));
+        end else idle_run[p] = 0;
+      end
+    end
+  endtask
+
+  static function automatic void idle_figure(int port);
+    figure($sformatf("%s: longest idle run of egress %0d while it owed a packet", idle_phase, port),
+           idle_worst[port], $sformatf("<= %0d", IDLE_LIMIT));
+  endfunction
+
+  static function automatic void pause_figure(int port);
+    figure($sformatf("%s: clocks from pause to the last start on egress %0d", idle_phase, port),
+           pause_start_worst[port], $sformatf("<= %0d", PAUSE_LIMIT));
+  endfunction
+
+  // Starvation feed
+  // Ingress ports 0 to 2 each keep a one-beat packet for one queue offered.
+  static bit starve_feeding;
+
+  static task automatic starve_feeder(input int egress, input int tclass);
+    while (starve_feeding) begin
+      for (int i = 0; i < 3; i++)
+      while (send_queue[i][tclass].size() < 2) void'(send(i, egress, tclass, pick_range(1, 32)));
+      clocks(1);
+    end
+  endtask
+
+  static task automatic starve_feed(input int egress, input int tclass);
+    starve_feeding = 1'b1;
+    fork
+      starve_feeder(egress, tclass);
+    join_none
+  endtask
+
+  // 600 one-beat packets from ingress 0 to 2 held in one paused queue
+  static task automatic starve_fill(input int egress, input int tclass, ref int ids[$]);
+    longint starts;
+    int q;
+    q = queue_of(egress, tclass);
+    ids.delete();
+    starts = out_starts[egress];
+    pause_level[egress][tclass] = 1'b1;
+    clocks(2);
+    for (int k = 0; k < 200; k++)
+    for (int i = 0; i < 3; i++) ids.push_back(send(i, egress, tclass, pick_range(1, 32)));
+    wait_sent();
+    clocks(100);
+    if (out_starts[egress] != starts)
+      fail($sformatf("%s: egress %0d started %0d packets under pause", idle_phase, egress,
+                     out_starts[egress] - starts));
+
+    // Every packet admitted, the first MIN of them into MIN and the rest shared
+    occupancy_clear();
+    foreach (ids[k]) void'(admit(ids[k]));
+    check_queue_exact(q, idle_phase);
+    occupancy_clear();
+  endtask
+
+  // Waits for the held packets and gives the span of their starts
+  static task automatic starve_wait(input int ids[$], input int limit, output longint first,
+                                    output longint last);
+    longint waited;
+    bit done;
+    waited = 0;
+    do begin
+      clocks(8);
+      waited += 8;
+      done = 1'b1;
+      foreach (ids[k]) if (packets[ids[k]].state != ST_DELIVERED) done = 1'b0;
+    end while (!done && waited < limit);
+    first = -1;
+    last  = -1;
+    if (!done) begin
+      fail($sformatf("%s: the %0d held packets were not all delivered in %0d clocks", idle_phase,
+                     ids.size(), limit));
+      return;
+    end
+    foreach (ids[k]) begin
+      if (first < 0 || packets[ids[k]].first_out < first) first = packets[ids[k]].first_out;
+      if (packets[ids[k]].first_out > last) last = packets[ids[k]].first_out;
+    end
+  endtask
+
+  static task automatic starve_stop();
+    starve_feeding = 1'b0;
+    wait_sent();
+    wait_delivered();
+    if (outstanding() != 0)
+      fail($sformatf("%s: %0d packets still owed after the drain", idle_phase, outstanding()));
+  endtask
+
+  // Each case starts from reset, so that one that fails leaves the next one
+  // as the specification's case describes it. The counters and the occupancy
+  // of the case before are checked first, because the reset clears them.
+  static task automatic starve_restart(input string phase);
+    check_accounted();
+    check_refusals();
+    check_counters();
+    check_idle();
+    reset_seen();
+    start();
+    idle_phase = phase;
+    for (int p = 0; p < PORTS; p++) idle_worst[p] = 0;
+  endtask
+
+  // Egress starved while ingress writes go on
+  static task automatic test_tm_buf_write_starve();
+    localparam int PORT = 3;
+    localparam int TCLASS = 5;
+    localparam int OTHER = 0;
+    localparam int DELAY = 100;
+    int ids[$];
+    longint first;
+    longint last;
+    longint others;
+    longint rises;
+    bit [31:0] data;
+    start();
+    allow_refusals(1'b0);
+    idle_watching = 1'b1;
+    fork
+      idle_watch();
+    join_none
+
+    // Held queue drained while the feed refills it
+    idle_phase = "starve, feed into the held queue";
+    starve_fill(PORT, TCLASS, ids);
+    pause_level[PORT][TCLASS] = 1'b0;
+    starve_feed(PORT, TCLASS);
+    starve_wait(ids, 20 * ids.size(), first, last);
+    if (first >= 0)
+      check_at_least("starve, feed into the held queue: held packets started per clock",
+                     real'(ids.size()) / real'(last - first + 1), 0.99);
+    clocks(300);
+    starve_stop();
+    idle_figure(PORT);
+
+    // Feed into another egress port, which shares the dequeue
+    starve_restart("starve, feed into egress 0");
+    starve_fill(PORT, TCLASS, ids);
+    pause_level[PORT][TCLASS] = 1'b0;
+    starve_feed(OTHER, TCLASS);
+    starve_wait(ids, 20 * ids.size(), first, last);
+    if (first >= 0) begin
+      others = 0;
+      foreach (packets[k])
+      if (packets[k].state == ST_DELIVERED && packets[k].egress == OTHER &&
+          packets[k].first_out >= first && packets[k].first_out <= last)
+        others++;
+      figure("starve, feed into egress 0: held packets started per clock on egress 3",
+             real'(ids.size()) / real'(last - first + 1), "none");
+      check_at_least("starve, feed into egress 0: packets started per clock on egresses 3 and 0",
+                     real'(ids.size() + others) / real'(last - first + 1), 0.99);
+    end
+    clocks(300);
+    starve_stop();
+    idle_figure(PORT);
+
+    // Pause raised again 40 clocks after it fell, with the feed on
+    // The queue reaches its threshold under the second pause, so its
+    // refusals are allowed, each against the occupancy bound.
+    starve_restart("starve, pause again");
+    starve_fill(PORT, TCLASS, ids);
+    pause_level[PORT][TCLASS] = 1'b0;
+    starve_feed(PORT, TCLASS);
+    clocks(40);
+    pause_level[PORT][TCLASS] = 1'b1;
+    refuse_allowed[queue_of(PORT, TCLASS)] = 1'b1;
+    clocks(600);
+    pause_level[PORT][TCLASS] = 1'b0;
+    clocks(400);
+    starve_stop();
+    idle_figure(PORT);
+    pause_figure(PORT);
+
+    // Lossless incast of one-beat packets, with PFC received on the egress
+    // In the large build the ingress alpha of 1/64 keeps the pair threshold
+    // near the small build's, so that xoff rises within the run.
+    starve_restart("starve, lossless incast");
+    allow_refusals(1'b0);
+    class_cfg[TCLASS].reserve_cells = LARGEST_CELLS + xon_offset;
+    class_cfg[TCLASS].headroom_cells = headroom_for(DELAY);
+    class_cfg[TCLASS].lossless = 1'b1;
+    class_cfg[TCLASS].ingress_alpha = LARGE_BUILD ? 0 : 6;
+    reg_write(class_reg(REG_CLASS_RESERVE, TCLASS), class_cfg[TCLASS].reserve_cells);
+    reg_write(class_reg(REG_CLASS_HEADROOM, TCLASS), class_cfg[TCLASS].headroom_cells);
+    reg_write(class_reg(REG_CLASS_MODE, TCLASS), mode_word(TCLASS));
+    for (int p = 0; p < PORTS; p++) begin
+      xoff_mode[p] = XOFF_HONOUR;
+      xoff_delay[p] = DELAY;
+      pause_flip_classes[p] = (p == PORT) ? 8'(1 << TCLASS) : 8'h00;
+    end
+    pause_flip_per_mille = 5;
+    starve_feed(PORT, TCLASS);
+    clocks(16_000);
+    pause_flip_per_mille = 0;
+    pause_level[PORT][TCLASS] = 1'b0;
+    starve_stop();
+    rises = 0;
+    for (int i = 0; i < 3; i++) rises += xoff_rises[i][TCLASS];
+    $display("%s: xoff of class %0d rose %0d times on ingress 0 to 2", idle_phase, TCLASS, rises);
+    if (rises == 0) fail({idle_phase, ": xoff never rose, so the incast did not reach PFC"});
+    for (int i = 0; i < 3; i++) begin
+      reg_read(REG_PAIR_LOSSLESS_DROPS + 4 * (8 * i + TCLASS), data);
+      if (data != 0)
+        fail($sformatf("starve, lossless incast: %0d lossless drops on pair (%0d, %0d)", data, i,
+                       TCLASS));
+    end
+    idle_figure(PORT);
+    pause_figure(PORT);
+    idle_watching = 1'b0;
+  endtask
+
   // Errored largest packets back to back beside clean traffic
   static task automatic test_tm_error_jumbo();
     start();
