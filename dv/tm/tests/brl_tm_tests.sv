@@ -209,6 +209,7 @@ module brl_tm_tests;
   `BRL_TM_TEST(tm_idle_pairs)
   `BRL_TM_TEST(tm_error_edges)
   `BRL_TM_TEST(tm_buf_write_starve)
+  `BRL_TM_TEST(tm_peak_clear)
 
 `undef BRL_TM_TEST
 

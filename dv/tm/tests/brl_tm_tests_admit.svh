@@ -611,6 +611,65 @@
     wait_delivered();
   endtask
 
+  // High-water marks cleared while cells are held
+  static task automatic check_peaks(input string where);
+    for (int q = 0; q < QUEUES; q++)
+      reg_expect(REG_QUEUE_PEAK + 4 * q, 32'hFFFF, queue_peak[q],
+                 $sformatf("%s QUEUE_PEAK[%0d]", where, q));
+    for (int pair = 0; pair < PAIRS; pair++)
+      reg_expect(REG_PAIR_PEAK + 4 * pair, 32'hFFFF, pair_peak[pair],
+                 $sformatf("%s PAIR_PEAK[%0d]", where, pair));
+    reg_expect(REG_SHARED_PEAK, 32'hFFFF, shared_peak, {where, " SHARED_PEAK"});
+    reg_expect(REG_CELLS_PEAK, 32'hFFFF, cells_peak, {where, " CELLS_PEAK"});
+  endtask
+
+  static task automatic test_tm_peak_clear();
+    int pool;
+    start();
+    occupancy_clear();
+
+    // Six packets of 1,000 to 4,000 bytes held with every class paused, in
+    // two queues and three pairs
+    for (int p = 0; p < PORTS; p++)
+    for (int c = 0; c < CLASSES; c++) pause_level[p][c] = 1'b1;
+    clocks(4);
+    for (int k = 0; k < 6; k++) send_exact(k % 3, 2 * (k % 2), 5, pick_range(1000, 4000), pool);
+    $display("peak clear: %0d cells held, %0d of them shared", cells_used(), shared_used);
+    check_pools_exact("peak clear, held");
+    check_peaks("peak clear, held");
+
+    // Clear with no admission after it: every mark reads zero
+    reg_write(REG_CONTROL, CONTROL_RESET | 32'h0002_0000);
+    peak_clear();
+    reg_expect(REG_CONTROL, '1, CONTROL_RESET, "peak clear, CONTROL");
+    check_pools_exact("peak clear, after the clear");
+    check_peaks("peak clear, after the clear");
+
+    // Drained, then one two-cell packet, which MIN takes
+    for (int p = 0; p < PORTS; p++)
+    for (int c = 0; c < CLASSES; c++) pause_level[p][c] = 1'b0;
+    wait_delivered();
+    clocks(200);
+    release_delivered();
+    check_pools_exact("peak clear, drained");
+    check_peaks("peak clear, drained");
+    send_exact(1, 3, 2, 2 * CELL_BYTES, pool);
+    check_peaks("peak clear, two-cell packet");
+
+    // A paused queue past its MIN: one shared packet, then one in MIN
+    pause_level[1][6] = 1'b1;
+    clocks(4);
+    send_exact(2, 1, 6, 12 * CELL_BYTES, pool);
+    send_exact(3, 1, 6, 4 * CELL_BYTES, pool);
+    check_peaks("peak clear, shared then MIN");
+    pause_level[1][6] = 1'b0;
+    wait_delivered();
+    clocks(200);
+    release_delivered();
+    check_pools_exact("peak clear, end");
+    check_exact_fates();
+  endtask
+
   // MIN and HR removed, and a lossless class made lossy, while they hold cells
   static task automatic test_tm_reserve_removed();
     int pool;
