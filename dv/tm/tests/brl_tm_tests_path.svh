@@ -570,6 +570,9 @@
   static task automatic starve_restart(input string phase);
     check_accounted();
     check_refusals();
+    if (refused_checked != 0)
+      $display("model: %0d refused packets, each allowed by the occupancy bound",
+               refused_checked);
     check_counters();
     check_idle();
     reset_seen();
