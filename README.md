@@ -350,7 +350,12 @@ gives the reason. The traffic manager's entries come first.
   not bound, and xoff is checked against its rules after the block settles,
   not against its 4-clock bound. Across a reset, only packets overtaken by a
   later packet of their flow are checked for refusal, because the ports do
-  not show the fate of packets in flight. They are limits of the checks.
+  not show the fate of packets in flight. `tm_buf_write_starve` lets an
+  egress port idle for at most 16 clocks while it owes a packet, and a packet
+  is owed only once both its last ingress beat and the fall of its class's
+  pause are more than 32 clocks old. The specification bounds the idle
+  latency but gives no bound for the restart after a pause falls, so these
+  two figures are the test's own. They are limits of the checks.
 - A last ingress beat with `in_tkeep` all zero counts as one byte. The
   interface specification requires at least one byte on every beat, so only a
   sender that breaks it sees this.
