@@ -9,11 +9,11 @@ package brl_pkg;
   localparam int ACL_BUCKETS = 512;
   localparam int HOST_BUCKETS = 16384;
   localparam int RES_WORDS = 131072;
-  // Each busy level gets about twice the node words that the full-size test
-  // tables need there, L0 has room for every VRF and family, and L4 takes the
-  // remainder.
+  // Every level holds a node for each VRF and family that reaches it, beside
+  // the delete reserve. Busy levels get about twice the node words that the
+  // full-size test tables need there, and L4 takes the remainder.
   localparam int LEVEL_DEPTH[16] = '{
-      10240, 8192, 8192, 8192, 53248, 129024, 59392, 30720,
+      10240, 10240, 10240, 10240, 47104, 129024, 59392, 30720,
       8192, 10240, 32768, 131072, 10240, 8192, 8192, 8192
   };
   localparam bit BUILD_LARGE = 1'b1;
@@ -32,9 +32,11 @@ package brl_pkg;
   localparam int ACL_BUCKETS = 128;
   localparam int HOST_BUCKETS = 1024;
   localparam int RES_WORDS = 8192;
+  // As in the large build, every level holds a node for each VRF and family
+  // that reaches it, beside the delete reserve.
   localparam int LEVEL_DEPTH[16] = '{
-      512, 512, 1024, 2048, 4096, 4096, 4096, 4096,
-      2048, 1024, 1024, 4096, 1024, 1024, 1024, 1024
+      768, 768, 1024, 2048, 4096, 4096, 4096, 4096,
+      2048, 1024, 1024, 4096, 1024, 1024, 1024, 512
   };
   localparam bit BUILD_LARGE = 1'b0;
 `endif

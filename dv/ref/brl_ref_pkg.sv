@@ -14,7 +14,7 @@ package brl_ref_pkg;
   localparam int RATED_HOST_ROUTES = 65536;
   localparam int RESULT_SLOTS = 524288;
   localparam int NODE_BANK_WORDS[16] = '{
-      10240, 8192, 8192, 8192, 53248, 129024, 59392, 30720,
+      10240, 10240, 10240, 10240, 47104, 129024, 59392, 30720,
       8192, 10240, 32768, 131072, 10240, 8192, 8192, 8192
   };
   localparam bit LARGE_BUILD = 1'b1;
@@ -28,8 +28,8 @@ package brl_ref_pkg;
   localparam int RATED_HOST_ROUTES = 4096;
   localparam int RESULT_SLOTS = 32768;
   localparam int NODE_BANK_WORDS[16] = '{
-      512, 512, 1024, 2048, 4096, 4096, 4096, 4096,
-      2048, 1024, 1024, 4096, 1024, 1024, 1024, 1024
+      768, 768, 1024, 2048, 4096, 4096, 4096, 4096,
+      2048, 1024, 1024, 4096, 1024, 1024, 1024, 512
   };
   localparam bit LARGE_BUILD = 1'b0;
   localparam int LOOKUP_LATENCY = 40;
