@@ -44,11 +44,11 @@ depth of its bank:
 =====  ======  =======
 Level  small   large
 =====  ======  =======
-0      512     10,240
-1      512     8,192
-2      1,024   8,192
-3      2,048   8,192
-4      4,096   53,248
+0      768     10,240
+1      768     10,240
+2      1,024   10,240
+3      2,048   10,240
+4      4,096   47,104
 5      4,096   129,024
 6      4,096   59,392
 7      4,096   30,720
@@ -59,8 +59,15 @@ Level  small   large
 12     1,024   10,240
 13     1,024   8,192
 14     1,024   8,192
-15     1,024   8,192
+15     512     8,192
 =====  ======  =======
+
+Every VRF and family whose routes reach a level needs one node there, and
+every bank has room for all of them beside its delete reserve (see
+"Occupancy"). Levels 0 to 7 hold at least 2 x ``NUM_VRF`` words beyond the
+reserve, and levels 8 to 15, which only IPv6 prefixes reach, at least
+``NUM_VRF``. One IPv4 /32 and one IPv6 /64 can therefore be added in each VRF
+of an empty table without table full.
 
 Ports
 -----
