@@ -838,10 +838,10 @@ alone and counts the nodes. At seed 11 the large build needs:
 Level  ``perf_route_mix``  ``cap_routes``  ``cap_v6_48``  Largest, % of depth
 =====  ==================  ==============  =============  ====================
 0      16                  12              12             0.2
-1      117                 105             102            1.4
-2      410                 246             244            5.0
-3      505                 257             259            6.2
-4      4,335               4,052           4,084          8.1
+1      117                 105             102            1.1
+2      410                 246             244            4.0
+3      505                 257             259            4.9
+4      4,335               4,052           4,084          9.2
 5      41,794              63,024          63,490         49.2
 6      8,811               29,530          29,267         49.7
 7      4,568               14,999          14,952         48.8
@@ -863,14 +863,21 @@ between, so its table may be another draw from the same generators. The long
 tests therefore print the model's live words per level beside the free counts,
 which gives the exact need of that run.
 
+Every VRF and family whose routes reach a level needs a node there, even with
+a single route, so we first give each bank one node per VRF and family beside
+its delete reserve. Both families reach L0 to L7, which need
+2 x ``NUM_VRF`` + 120 words, and only IPv6 reaches L8 to L15, which need
+``NUM_VRF`` + 120. In the large build that is 8,312 and 4,216 words, so L0 to
+L3 get five tiles (10,240 words) and the quiet IPv6 levels keep 8,192. The
+``vrf_fill`` test adds an IPv4 /32 and an IPv6 /64 in every VRF to check this.
+
 A busy level gets about twice its largest need, in whole tiles of 2,048 words
 (the macro depth). L11 stops at 131,072 words, because a deeper bank would
 widen the node pointer past 17 bits and the root entry past one 39-bit macro.
-L0 has room for a level-0 node for each of the 8,192 VRF and family pairs
-beside its delete reserve, and the quiet levels get 8,192 words. The words
-left over go to L4, because real IPv4 tables spread over many more /16s than
-the 32 /12 blocks per VRF of the test generator. The node pointer is as wide
-as the deepest bank needs (17 bits in the large build, 12 in the small).
+The words left over go to L4, because real IPv4 tables spread over many more
+/16s than the 32 /12 blocks per VRF of the test generator. The node pointer
+is as wide as the deepest bank needs (17 bits in the large build, 12 in the
+small).
 
 The factor of two is a judgement. ``cap_routes`` ends with level 11 made up of
 full 16-word arrays, and other tables and seeds have not been run at full
@@ -919,30 +926,30 @@ Macros
 ~~~~~~
 
 Each bank is one ``brl_ram_1rw`` and tiles one macro shape, in rows of the
-macro depth and columns of the macro width. From L2 on, the node banks of the
+macro depth and columns of the macro width. The node banks L2 to L14 of the
 small build fit a node word (73 bits) in two 39-bit columns. Every node bank
 of the large build needs three, because its node word is 82 bits wide (the
 node pointer grows to 17 bits and the result slot pointer to 19). The whole
-builds have 143 macros (small) and 1,548 (large), as counted in the netlists
-of ``make synth``.
+builds have 145 macros (small) and 1,548 (large), counted from the shapes that
+``brl_ram_1rw`` picks for the depths in the interface specification.
 
 ==============================  ================  ================  =================
 Bank                            Small             Large             Shape
 ==============================  ================  ================  =================
 Root table                      2                 4                 256x64 (small),
                                                                     2048x39 (large)
-Node bank L0                    2                 15                256x128 (small),
+Node banks L0, L1               3 each            15 each           256x128 (small),
                                                                     2048x39 (large)
-Node bank L1                    2                 12                as L0
-Node banks L2, L3               2 each            12 each           2048x39
-Node bank L4                    4                 78                2048x39
+Node banks L2, L3               2 each            15 each           2048x39
+Node bank L4                    4                 69                2048x39
 Node bank L5                    4                 189               2048x39
 Node bank L6                    4                 87                2048x39
 Node bank L7                    4                 45                2048x39
 Node banks L8, L9               2 each            12 and 15         2048x39
 Node bank L10                   2                 48                2048x39
 Node bank L11                   4                 192               2048x39
-Node banks L12 to L15           2 each            15, 12, 12, 12    2048x39
+Node banks L12 to L14           2 each            15, 12, 12        2048x39
+Node bank L15                   2                 12                as L0
 Result bank, each of 4 lanes    4                 64                2048x39
 Host ways, each of 2            12                136               256x256 (small),
                                                                     2048x39 (large)
@@ -1009,7 +1016,7 @@ Run                 Macros  Macro shapes                                    Cont
 ``brl_alloc``       9       three 2048x39, six 256x32                       page maps, list links and heads,
                                                                             delete reserve
 ``brl_lpm_upd``     0                                                       route engine, host-route engine
-``brl_lpm_pipe``    84      54 2048x39, 24 256x256, four 256x128,           root table, node banks L0 to L15,
+``brl_lpm_pipe``    86      52 2048x39, 24 256x256, eight 256x128,          root table, node banks L0 to L15,
                             two 256x64                                      result bank lanes, host ways
 ``brl_acl_upd``     1       one 2048x39                                     ACL engine, written-bucket list
 ``brl_acl_probe``   48      48 256x256                                      ACL banks of every tuple, masks,
@@ -1244,7 +1251,7 @@ at BC.
 Floorplan of the route pipe
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``brl_lpm_pipe`` places its 84 macros by script
+``brl_lpm_pipe`` places its 86 macros by script
 (``syn/brl_lpm_pipe_macros.tcl``, read through the flow's
 ``MACRO_PLACEMENT_TCL`` only when ``UNIT`` is ``brl_lpm_pipe``), and the
 macro placer has nothing left to place. The script takes the core area from
@@ -1263,18 +1270,21 @@ the small build this gives these columns:
 ======  ==========================================  =================
 Column  Banks, in lookup order                      Direction
 ======  ==========================================  =================
-0       root table, L0, L1, L2, L3                  down
-1       L4, L5                                      up
-2       L6, L7                                      down
-3       L8, L9, L10                                 up
-4       L11, L12, L13                               down
-5       L14, L15                                    up
+0       root table, L0, L1, L2                      down
+1       L3, L4                                      up
+2       L5, L6                                      down
+3       L7, L8, L9                                  up
+4       L10, L11, L12                               down
+5       L13, L14, L15                               up
 6       result lanes 0 to 3                         down
 ======  ==========================================  =================
 
-On the small build's core of 813 um (40% utilization) the host ways take 136 um at the left edge, the columns are
-65 um wide (the result lanes 129 um), and about 20 um of channel is left after
-each column.
+We worked these columns out from the macro sizes in the LEFs and the halo,
+for a core of about 811 um (40% utilization), and the unit has not been laid
+out with them. Column 0 is 809 um tall, so a slightly smaller core moves L2
+into column 1, which the script does by itself. The host ways take 136 um at
+the left edge, the columns are 65 um wide (the result lanes 129 um), and
+about 20 um of channel is left after each column.
 
 We place the banks this way because of the paths that cross between them.
 Every path that reaches a macro now starts at the bank's own input registers,
@@ -1297,8 +1307,10 @@ about 1 ns of logic in it.
 The script checks that every macro belongs to a known bank and that the
 blocks fit the core, and it stops the flow with an error otherwise. We ran the
 flow's floorplan step alone on the netlist of ``make synth BUILD=small
-UNIT=brl_lpm_pipe``. The script placed all 84 macros as described, the macro
-placer found every macro fixed, and the step took 7 minutes. The power grid
+UNIT=brl_lpm_pipe`` with the earlier depths of L0, L1 (512 words) and L15
+(1,024), which have 84 macros. The script placed them all as described, the
+macro placer found every macro fixed, and the step took 7 minutes. The step
+has not been run with the present depths. The power grid
 step then warns that it skips vias between M4 and M5 at macro edges
 (PDN-0110), which we have not looked into. A whole layout of the new design
 has not been run.
@@ -1531,12 +1543,13 @@ Test                       Race
                            quarantine ends, and a child array that shrinks and grows under
                            lookups of both siblings.
 ``race_route_oom``         Level 0 filled with one node per VRF and family until adds are
-                           refused (small build only, because the large build's level 0
-                           outnumbers its VRF and family pairs), then deletes that each free a
-                           level-0 word with an add right behind that needs one and must
-                           succeed. The add's own walk outlasts the quarantine, so its
-                           allocation does not have to wait (``cov_alloc_waits_quarantine`` is
-                           not hit by this test).
+                           refused, then deletes that each free a level-0 word with an add
+                           right behind that needs one and must succeed. Level 0 of both
+                           builds holds every VRF and family pair beside its reserve, so
+                           the test adds 64 pairs, never reaches table full and does not run
+                           this race (a known issue). When the race runs, the add's own walk
+                           outlasts the quarantine, so its allocation does not have to wait
+                           (``cov_alloc_waits_quarantine`` is not hit by this test).
 ``race_host_trie``         A /64 and a /128 of one address added and deleted in all six
                            orders, alone, under a /0 and under a /48, and a host route that an
                            IPv4 lookup normalizes to.

@@ -60,7 +60,7 @@ pass yet is also listed under the README's known issues.
        Deletes never fail for memory.
      - ``unit_lpm_upd`` and ``unit_alloc`` (fill to out-of-memory, then
        delete everything, with the first two deletes back to back at one
-       reserve size), ``race_route_oom`` (small build)
+       reserve size)
    * - 5
      - Cleanup after a commit visits only buckets. A rule placed in the stash
        stays live in one version, vanishes at the next commit and is freed,
@@ -300,3 +300,20 @@ pass yet is also listed under the README's known issues.
        ``make formal`` (``brl_acl_move``), ``make mutants``, and the port
        bits of both units in the microarchitecture notes under "Engine and
        probe boundary"
+   * - 25
+     - After reset, one IPv4 and one IPv6 route (10.0.0.0/8 and 2001::/16)
+       are added in VRF 0, then VRF 1 and so on. Every VRF and family with a
+       route longer than /4L needs a node at level L. L0 and L1 of the small
+       build (512 words) and L1 to L3 of the large build (8,192) held exactly
+       two nodes per VRF, and the 120-word delete reserve came out of the
+       same bank. The small build answered table full from the 393rd add (VRF
+       196) and the large from the 8,073rd (VRF 4,036), below the rated VRF
+       count.
+     - high
+     - Levels 0 to 7 hold at least 2 x ``NUM_VRF`` + 120 words and levels 8
+       to 15 at least ``NUM_VRF`` + 120. In the small build L0 and L1 grow to
+       768 words and L15 gives up 512. In the large build L1 to L3 grow to
+       10,240 words and L4 gives up 6,144. The node word totals and the
+       deepest bank of each build, and so the pointer widths, stay the same.
+     - ``vrf_fill`` (an IPv4 /32 and an IPv6 /64 in every VRF, every add ok)
+       on both builds, and ``level_profile`` for the tables of the long tests

@@ -189,7 +189,7 @@ gives the worst slack, the largest memory and the summed time of those runs.
 | brl_cmd | | 0 | | | | | | | 1,520 | | | not run to the end |
 | brl_alloc | | 9 | | | | | | | 572 | | | not run |
 | brl_lpm_upd | | 0 | | | | | | | 5,370 | | | not run |
-| brl_lpm_pipe | | 84 | | | | | | | 5,340 | | | not run |
+| brl_lpm_pipe | | 86 | | | | | | | 5,340 | | | not run |
 | brl_acl_upd | | 1 | | | | | | | 4,055 | | | not run |
 | brl_acl_probe | | 48 | | | | | | | 3,963 | | | not run |
 | whole build | | | | | | | | | | | | not run |
