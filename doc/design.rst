@@ -838,21 +838,21 @@ alone and counts the nodes. At seed 11 the large build needs:
 Level  ``perf_route_mix``  ``cap_routes``  ``cap_v6_48``  Largest, % of depth
 =====  ==================  ==============  =============  ====================
 0      16                  12              12             0.2
-1      117                 105             102            1.1
-2      410                 246             244            4.0
-3      505                 257             259            4.9
-4      4,335               4,052           4,084          9.2
-5      41,794              63,024          63,490         49.2
-6      8,811               29,530          29,267         49.7
-7      4,568               14,999          14,952         48.8
+1      118                 107             103            1.2
+2      407                 240             241            4.0
+3      503                 259             255            4.9
+4      4,350               4,084           4,020          9.2
+5      41,895              63,471          62,555         49.2
+6      8,823               29,448          29,312         49.6
+7      4,570               14,978          14,930         48.8
 8      256                 16              16             3.1
-9      4,064               256             256            39.7
-10     15,849              4,096           4,096          48.4
-11     16,851              65,536          65,536         50.0
-12     4,441               0               0              43.4
-13     3,408               0               0              41.6
-14     2,292               0               0              28.0
-15     1,133               0               0              13.8
+9      4,063               256             256            39.7
+10     15,835              4,096           4,096          48.3
+11     16,841              65,536          65,536         50.0
+12     4,435               0               0              43.3
+13     3,401               0               0              41.5
+14     2,285               0               0              27.9
+15     1,129               0               0              13.8
 =====  ==================  ==============  =============  ====================
 
 The ``perf_route_mix`` column counts the 100K-prefix load plus the adds of the
@@ -892,12 +892,18 @@ L5 in runs shorter than the arrays that want them. The test also checks that
 Small build
 ~~~~~~~~~~~
 
-The small build has no rated route count, and its level profile was not sized
-from node counts as the large one was. ``rotated_fill`` needs 1,024 words at
-L5, a quarter of the bank. The fill of ``route_churn`` to 90% of the result
-bank would need 36,866 node words (18,220 at L5 alone), more than the 32,768
-that the small build has in all. That test takes table full where the model
-allows it, so its count is printed and not checked.
+The small build has no rated route count. Its banks follow the same VRF rule
+(632 words at L0 to L7 and 376 at L8 to L15 for 256 VRFs), so L0 and L1 get
+768 words, three tiles of the 256-word macro that these banks take. L15 gives
+up the 512 words, because among the small build's long tests only the IPv6
+/61 to /64 routes of ``route_churn`` reach it (158 nodes at seed 11), while
+``rotated_fill`` and ``route_flap`` add IPv4 /24s only. Beyond that rule the
+small build's level profile was not sized from node counts as the large one
+was. ``rotated_fill`` needs 1,024 words at L5, a quarter of the bank. The fill
+of ``route_churn`` to 90% of the result bank would need 36,889 node words
+(18,243 at L5 alone), more than the 32,768 that the small build has in all.
+That test takes table full where the model allows it, so its count is printed
+and not checked.
 
 The /21 to /24 mix of ``route_churn`` fills node bank L5 first, so the test
 never holds the table near 90% of the result bank. At seed 11 (``make perf``)
