@@ -1,5 +1,5 @@
 Design review
-======   * - 26
+=============
 
 Every row below is a fault found in the design or its documents, shown by a
 concrete case that fails, with its severity, how the design answers it and the
@@ -324,7 +324,7 @@ pass yet is also listed under the README's known issues.
        slack, -165 ps from ``arb_aclupd_grant`` to its entry counts, is on
        the arbiter boundary and not covered by this row. Neither unit has
        been laid out with these budgets.
-=======
+   * - 26
      - After reset, one IPv4 and one IPv6 route (10.0.0.0/8 and 2001::/16)
        are added in VRF 0, then VRF 1 and so on. Every VRF and family with a
        route longer than /4L needs a node at level L. L0 and L1 of the small
