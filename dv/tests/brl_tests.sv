@@ -534,6 +534,7 @@ module brl_tests;
   `include "brl_tests_order.svh"
   `include "brl_tests_stage.svh"
   `include "brl_tests_meet.svh"
+  `include "brl_tests_vrf.svh"
 
   endclass
 
@@ -664,6 +665,7 @@ module brl_tests;
   `BRL_TEST(meet_read_clear)
   `BRL_TEST(meet_delete_reserve)
   `BRL_TEST(meet_cleanup_wait)
+  `BRL_TEST(vrf_fill)
 
 `undef BRL_TEST
 
