@@ -101,8 +101,8 @@ static function automatic void vrf_fill_report(input string what, input int seqs
   end
   status = brl_tb.u_sb.status_of_seq.exists(seqs[first_vrf]) ?
       brl_tb.u_sb.status_of_seq[seqs[first_vrf]] : -1;
-  $display("vrf_fill: %0d of %0d %s %s ok, the first other in VRF %0d (command %0d, status %0d)",
-           NUM_VRF - refused, NUM_VRF, family, what, first_vrf, seqs[first_vrf], status);
+  $display("vrf_fill: %0d of %0d %s %s ok, and VRF %0d is the first with status %0d (command %0d)",
+           NUM_VRF - refused, NUM_VRF, family, what, first_vrf, status, seqs[first_vrf]);
   fail($sformatf("vrf_fill: %0d %s %s not ok", refused, family, what));
 endfunction
 
