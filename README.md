@@ -127,11 +127,11 @@ wall times are those of a busy machine.
 | Route flap, small build (1.0) | no table full, no lost words | 20,000 add and delete pairs at 85.6 clocks per command, with no table full and free words per bank unchanged | `route_flap` (`make perf`, 6 min) |
 | Route churn, small build (1.0) | no leak | first table full at 5,451 of 32,768 result slots (16.6%), and every word is free again once the table is emptied | `route_churn` (`make perf`, 6 min) |
 | Small build's long tests at seed 3 (1.0) | as for seed 11 | all four pass. `route_flap` takes 85.7 clocks per command with no table full and free words unchanged, `rotated_fill` has no table full, `route_churn` reaches its first table full at 5,412 of 32,768 result slots (16.5%) with no leak, and `perf_acl_load` takes 95.3 clocks over 204 inserts | `make perf PERF_LARGE= SEED=3` (4 min) |
-| Cells, small build | about 190K, per unit below | 189,917 cells and 143 SRAM macros, 223,410 after 33,493 buffers | `make synth BUILD=small` (55 min beside other work) |
-| Setup slack at 400 MHz, slow corner, small build | no negative slack | +825 ps on clocked paths after buffering, reset recovery +2,205 ps and removal +62 ps | `make synth BUILD=small` |
-| Cells, large build | none | 406,926 cells and 1,548 SRAM macros (brl_acl_probe 219,329, brl_lpm_pipe 114,228, brl_acl_upd 24,576, brl_lpm_upd 24,323, brl_alloc 13,222, brl_cmd 7,197, brl_key 3,923, glue 128), 506,647 after 99,721 buffers | `make synth BUILD=large` (92 min beside other work) |
-| Setup slack at 400 MHz, slow corner, large build | no negative slack | +851 ps on clocked paths after buffering, reset recovery +2,220 ps and removal +56 ps | `make synth BUILD=large` |
-| Slack at banks of more than 32 macros, large build | at least 500 ps into and out of the macros, before placement | all 12 banks meet. Into the macros from +1,955 ps (result lanes 1 and 2) to +2,076 ps (host way 1), and out of them from +1,141 ps (level 5) to +2,214 ps (host way 1) | `make synth BUILD=large` |
+| Cells, small build | about 190K, per unit below | 191,059 cells and 145 SRAM macros, 224,854 after 33,795 buffers | `make synth BUILD=small` (36 min beside other work) |
+| Setup slack at 400 MHz, slow corner, small build | no negative slack | +825 ps on clocked paths after buffering, reset recovery +2,205 ps and removal +61 ps | `make synth BUILD=small` |
+| Cells, large build | none | 407,962 cells and 1,548 SRAM macros (brl_acl_probe 219,329, brl_lpm_pipe 114,895, brl_acl_upd 24,576, brl_lpm_upd 24,323, brl_alloc 13,591, brl_cmd 7,197, brl_key 3,923, glue 128), 507,748 after 99,786 buffers | `make synth BUILD=large` (67 min beside other work) |
+| Setup slack at 400 MHz, slow corner, large build | no negative slack | +851 ps on clocked paths after buffering, reset recovery +2,205 ps and removal +61 ps | `make synth BUILD=large` |
+| Slack at banks of more than 32 macros, large build | at least 500 ps into and out of the macros, before placement | all 12 banks meet. Into the macros from +1,955 ps (result lanes 1 and 2) to +2,076 ps (host way 1), and out of them from +1,129 ps (level 5) to +2,214 ps (host way 1) | `make synth BUILD=large` |
 | Small build on other seeds (1.0) | every test passes | all 62 top-level and 9 unit tests pass at seeds 1 to 5 and 11 on one compile (427 passed with `hash_columns`). One seed's tests take 97 to 113 s of simulation | `make test BUILD=small EXTRA_SEEDS="1 2 3 4 5"` |
 | Large build on other seeds (1.0) | every test passes | all 71 tests pass at seeds 1, 2 and 3 on one compile (214 passed with `hash_columns`) | `make test BUILD=large SEED=1 EXTRA_SEEDS="2 3"` |
 | Line and branch coverage | 90% each | 98.9% of lines (2,492 of 2,520) and 99.0% of branches (754 of 762), with 55 of 55 cover points hit | `make coverage` |
@@ -145,9 +145,9 @@ Cells per unit in the small build, before buffering:
 |---|---|---|
 | brl_acl_probe | 73K (50K and the stash's 23K) | 83,818 |
 | brl_acl_upd | 17K (40K less the stash's 23K) | 22,515 |
-| brl_lpm_pipe | 35K | 40,720 |
-| brl_lpm_upd | 25K | 21,975 |
-| brl_alloc | 12K | 9,832 |
+| brl_lpm_pipe | 35K | 41,427 |
+| brl_lpm_upd | 25K | 22,230 |
+| brl_alloc | 12K | 10,012 |
 | brl_cmd | 12K | 7,095 |
 | brl_key | 8K | 3,857 |
 | top-level glue with brl_slot_arb | 8K | 105 |
@@ -162,10 +162,10 @@ points, and the proof that a displaced ACL rule matches in every clock at 35
 clocks after seven warm-up adds. Each bounded proof has a cover task showing
 that its depth reaches a release or a move.
 
-`make mutants` runs the 30 deliberate test bugs of `dv/mutants/table.csv`,
-each on a copy of `rtl/` against its own unit test. 27 are killed, one is
+`make mutants` runs the 31 deliberate test bugs of `dv/mutants/table.csv`,
+each on a copy of `rtl/` against its own unit test. 28 are killed, one is
 proved equivalent with eqy (row 5) and two are waived with their reasons
-(rows 17 and 23). The run took 207 s in the last run of `.ci/run`.
+(rows 17 and 23). The run took MUTANT_TIME in the last run of `.ci/run`.
 
 `make pnr BUILD=small` lays out the small build (ASAP7, 400 MHz, both
 corners) in two steps. It first takes every unit alone, two at a time,
@@ -297,16 +297,16 @@ in the test that measured it, and the small build's figures are from seed 11.
 | Alpha 8 on paused lossy queues | reservations never pass the buffer | 24 packets of 72 cells admitted one at a time, 1,728 cells of S = 1,792 | `tm_alpha8_paused` |
 | Cells free after every test | every cell | all 2,048 (small) and 16,384 (large) cells free and filled again after the drain, and every occupancy register reads zero | every top-level test |
 | Tests, both builds | every test passes | 19 top-level and 7 unit tests pass on each build at seed 11, and the small build's again at seed 17 | `make test-builds` in `.ci/run` |
-| Cells, small build | at most 60K before buffering | 168,657 cells and 293 SRAM macros (brl_tm_buf 84,703, brl_tm_admit 16,854, brl_tm_csr 13,400, brl_tm_queue 13,161, four brl_tm_sched 4,831 each, four brl_tm_ingress 3,141 each, four brl_tm_egress 2,174 each, glue 5), 196,181 instances after 27,524 buffers. The budget is missed (known issues) | `make synth BLOCK=tm BUILD=small` |
-| Setup slack at 400 MHz, slow corner, small build | no negative slack | +131 ps on the output port `s_axil_arready` against its port budget, +309 ps from register to register (into the configuration registers of brl_tm_csr), reset recovery +1,357 ps and removal -8 ps at the `rst_n` port | `make synth BLOCK=tm BUILD=small` |
+| Cells, small build | at most 60K before buffering | 168,333 cells and 293 SRAM macros (brl_tm_buf 84,665, brl_tm_admit 16,711, brl_tm_csr 13,400, brl_tm_queue 13,161, four brl_tm_sched 4,831 each, four brl_tm_ingress 3,141 each, four brl_tm_egress 2,174 each, glue 5), 195,695 instances after 27,362 buffers. The budget is missed (known issues) | `make synth BLOCK=tm BUILD=small` (14 min beside other work) |
+| Setup slack at 400 MHz, slow corner, small build | no negative slack | +309 ps on clocked paths after buffering (into the configuration registers of brl_tm_csr), with every port on the block's budget row and `rst_n` a false path, reset recovery +2,205 ps and removal +61 ps | `make synth BLOCK=tm BUILD=small` |
 
 ## Known issues
 
 None of the issues below is a corrupted result or a hang, and each entry
 gives the reason. The traffic manager's entries come first.
 
-- Barite-TM is far over its cell budget: 168,657 cells in `make synth BLOCK=tm BUILD=small` against 60K. Most of it is brl_tm_buf
-  (84,703 cells), whose four transmitters each select a 256-bit beat from any
+- Barite-TM is far over its cell budget: 168,333 cells in `make synth BLOCK=tm BUILD=small` against 60K. Most of it is brl_tm_buf
+  (84,665 cells), whose four transmitters each select a 256-bit beat from any
   of the 32 lanes of the eight banks. A bank that serves one read at a time
   would cut that to about 13K but lost 3% to 6% of the read clocks of long
   packets in the unit test, against the 99% line-rate target, so it was not
@@ -316,8 +316,7 @@ gives the reason. The traffic manager's entries come first.
 - Barite-TM has no layout yet. `make pnr` does not take `BLOCK=tm`, and at
   its present size the small build could not be laid out whole on this
   machine. Its timing comes from `make synth BLOCK=tm BUILD=small` alone,
-  with no wires and an ideal clock, where the reset removal slack at the
-  `rst_n` port is -8 ps before any buffering of the reset tree.
+  with no wires and an ideal clock.
 - Barite-TM has no proofs, mutants or coverage figures. `make formal`,
   `make mutants` and `make coverage` cover the lookup engine only. The
   properties that the traffic manager's architecture asks to prove (no cell
@@ -402,7 +401,7 @@ gives the reason. The traffic manager's entries come first.
   macros, at a lookup latency of 40 clocks, and a script places the macros in
   level order. The new layout has not been run, so the unit's timing after
   placement is not known.
-- The registers beside the route pipe's banks take brl_lpm_pipe to 40,720
+- The registers beside the route pipe's banks take brl_lpm_pipe to 41,427
   cells in `make synth BUILD=small`, over its 35K budget.
   About 5,150 of them are the host-way tile registers and about 2,800 the bank
   input registers. The budget is an area figure that no function or timing
