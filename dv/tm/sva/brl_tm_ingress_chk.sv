@@ -186,11 +186,16 @@ module brl_tm_ingress_chk
       in_take_first |-> slots_used < (SLOT_W + 1)'(SLOTS));
 
   // No tready in reset, before the free lists are filled or on a disabled port
-  // The reset check samples at the falling edge. A reset that is already low
-  // when simulation starts has no edge, so it only reaches the flops at the
-  // first rising edge, and tready only changes at rising edges otherwise.
+  // The reset check samples at a falling edge after a rising edge in reset.
+  // A synchronized reset that starts low from random initial values gives the
+  // flops no edge, so it only reaches them at the first rising edge, and a
+  // clock that starts high falls at time zero before that.
+  bit reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) reset_seen <= !rst_n;
+
   ingress_no_ready_in_reset :
-  assert property (@(negedge clk) !rst_n |-> !in_tready);
+  assert property (@(negedge clk) !rst_n && reset_seen |-> !in_tready);
 
   ingress_ready_after_init :
   assert property (@(posedge clk) disable iff (!rst_n) in_tready |-> buf_init_done && $past(
