@@ -189,16 +189,19 @@ and do not count against the bound.
 
 An enabled port does not sit idle for long while a DWRR class with a nonzero
 quantum holds a packet and is not paused. With ``out_tready`` high, a packet
-starts at most ceil(9,216 / Q) + 18 clocks after the later of the clock in
-which the last beat of the packet in progress is taken and the clock in which
-the waiting packet is queued (see `Statistics counters`_). Q is the largest
-quantum among the DWRR classes of the port that hold a packet and are not
-paused. The wait comes from the DWRR rounds, which run at one per clock until
-some class has a positive deficit, and a deficit can be as low as -9,215 after
-a largest packet. With the reset quantum of 2,048 the bound is 23 clocks. A
-class with a quantum of 1 that waits alone after sending a 9,216-byte packet
-leaves the port idle for about 9,200 clocks. Strict classes do not lengthen
-the bound, because a strict pick also starts a packet.
+starts at most ceil(9,216 / Q) + 18 clocks after the latest of the clock in
+which the last beat of the packet in progress is taken, the clock in which the
+waiting packet is queued (see `Statistics counters`_) and the first clock in
+which ``pause[e][c]`` of its class is low again. Q is the largest quantum
+among the DWRR classes of the port that hold a packet and are not paused. The
+wait comes from the DWRR rounds, which run at one per clock until some class
+has a positive deficit, and a deficit can be as low as -9,215 after a largest
+packet. With the reset quantum of 2,048 the bound is 23 clocks. For example,
+when the pause falls in the middle of a 9,216-byte packet, the bound counts
+from that packet's last beat, up to 288 clocks later. A class with a quantum
+of 1 that waits alone after sending a 9,216-byte packet leaves the port idle
+for about 9,200 clocks. Strict classes do not lengthen the bound, because a
+strict pick also starts a packet.
 
 The bound assumes that each of the eight banks of the buffer (256 cells each,
 2,048 in the large build) has a free cell. That is certain while

@@ -55,8 +55,10 @@ module brl_tm_tb_egress #(
       pause_before = '0;
       tready <= 1'b0;
     end else begin
-      // Pause clocks, counted only while tready is high
+      // Pause clocks, counted only while tready is high, and the first clock
+      // of each release
       for (int c = 0; c < CLASSES; c++) begin
+        if (!pause[c] && pause_before[c]) pause_fall_cycle[PORT][c] = cycle;
         if (!pause[c]) pause_clocks[c] = 0;
         else if (pause_before[c] && tready) pause_clocks[c]++;
       end

@@ -90,6 +90,7 @@ package brl_tm_tb_pkg;
   longint out_first_cycle[PORTS];
   longint out_last_cycle[PORTS];
   int pause_start_worst[PORTS];
+  longint pause_fall_cycle[PORTS][CLASSES];
 
   // Pause drive, and random pause with a chance per clock of a change on the
   // classes that pause_flip_classes marks
@@ -115,6 +116,7 @@ package brl_tm_tb_pkg;
       for (int c = 0; c < CLASSES; c++) begin
         send_queue[p][c].delete();
         pause_level[p][c] = 1'b0;
+        pause_fall_cycle[p][c] = -1;
         xoff_rises[p][c] = 0;
         xoff_falls[p][c] = 0;
         xoff_now[p][c] = 1'b0;

@@ -198,6 +198,7 @@ module brl_tm_tests;
   `BRL_TM_TEST(tm_strict)
   `BRL_TM_TEST(tm_dwrr)
   `BRL_TM_TEST(tm_pause)
+  `BRL_TM_TEST(tm_pause_restart)
   `BRL_TM_TEST(tm_error_jumbo)
   `BRL_TM_TEST(tm_random_reset)
   `BRL_TM_TEST(tm_incast_lossless)

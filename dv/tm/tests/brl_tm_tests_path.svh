@@ -427,6 +427,105 @@
                     pause_start_worst[p], PAUSE_LIMIT);
   endtask
 
+  // Restart after a pause
+  // A release must start a waiting packet within the idle egress bound,
+  // counted from the latest of the pause fall, the last beat before the start
+  // and the clock by which the oldest waiting packet was surely queued. Each
+  // release follows a pause raised again at some offset from the previous
+  // start. The largest packets go first, and those still queued when the
+  // short packets begin give releases that find a long packet in progress.
+  localparam int RESTART_DEPTH = 12;
+
+  // Last beat of the packet on the port that started before the given clock
+  static function automatic longint last_beat_before(int port, longint start);
+    longint latest;
+    latest = -1;
+    foreach (packets[id])
+    if (packets[id].egress == port && packets[id].state == ST_DELIVERED &&
+        packets[id].first_out < start && packets[id].last_out > latest)
+      latest = packets[id].last_out;
+    return latest;
+  endfunction
+
+  static task automatic pause_restarts(input int length, input int port, input int tclass);
+    int beats;
+    int flow;
+    int limit;
+    int oldest;
+    int worst;
+    int worst_fall;
+    longint starts;
+    longint waited;
+    longint since;
+    longint previous_end;
+    beats = beats_of(length);
+    flow = queue_of(port, tclass);
+    limit = (LARGEST_BYTES + quantum[port][tclass] - 1) / quantum[port][tclass] + START_LIMIT;
+    worst = -1;
+    worst_fall = -1;
+    pause_level[port][tclass] = 1'b1;
+    for (int offset = 0; offset < beats + 8; offset++) begin
+      // Packets waiting under pause
+      while (flow_list[flow].size() + send_queue[0][tclass].size() < RESTART_DEPTH)
+        void'(send(0, port, tclass, length));
+      waited = 0;
+      while (flow_list[flow].size() < RESTART_DEPTH && waited < 20_000) begin
+        clocks(4);
+        waited += 4;
+      end
+      clocks(40);
+
+      // Release
+      oldest = flow_list[flow][0];
+      starts = out_starts[port];
+      pause_level[port][tclass] = 1'b0;
+      waited = 0;
+      while (out_starts[port] == starts && waited < 1000) begin
+        clocks(1);
+        waited++;
+      end
+      if (out_starts[port] == starts) begin
+        fail($sformatf("restart: class %0d of egress %0d not served within 1,000 clocks of the fall",
+                       tclass, port));
+        return;
+      end
+
+      // Bound of the start
+      since = pause_fall_cycle[port][tclass];
+      previous_end = last_beat_before(port, out_start_cycle[port]);
+      if (previous_end > since) since = previous_end;
+      if (packets[oldest].last_in + QUEUED_LIMIT > since)
+        since = packets[oldest].last_in + QUEUED_LIMIT;
+      if (out_start_cycle[port] - since > worst) worst = out_start_cycle[port] - since;
+      if (out_start_cycle[port] - pause_fall_cycle[port][tclass] > worst_fall)
+        worst_fall = out_start_cycle[port] - pause_fall_cycle[port][tclass];
+      if (out_start_cycle[port] - since > limit)
+        fail($sformatf(
+             "restart: %0d B on class %0d of egress %0d started %0d clocks after the pause fell and %0d after the bound's first clock, above %0d",
+             length, tclass, port, out_start_cycle[port] - pause_fall_cycle[port][tclass],
+             out_start_cycle[port] - since, limit));
+
+      // Paused again offset clocks after the first beat
+      clocks(offset);
+      pause_level[port][tclass] = 1'b1;
+      clocks(2 * beats + 80);
+    end
+    pause_level[port][tclass] = 1'b0;
+    figure($sformatf("restart clocks from a pause fall, %0d B on egress %0d", length, port),
+           worst_fall, "none");
+    check_at_most($sformatf("restart clocks from the bound's first clock, %0d B on egress %0d",
+                            length, port), worst, limit);
+  endtask
+
+  static task automatic test_tm_pause_restart();
+    start();
+    allow_refusals(1'b0);
+    pause_restarts(9216, 2, 3);
+    pause_restarts(129, 2, 3);
+    pause_restarts(64, 2, 3);
+    pause_restarts(129, 1, 0);
+  endtask
+
   // Egress idle watch
   // A port is idle in a clock with out_tready high and out_tvalid low. It may
   // stay idle for at most IDLE_LIMIT clocks in a row while it owes a packet,
