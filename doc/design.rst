@@ -1590,14 +1590,13 @@ Test                       Race
                            in another VRF, so that freed arrays are taken again when their
                            quarantine ends, and a child array that shrinks and grows under
                            lookups of both siblings.
-``race_route_oom``         Level 0 filled with one node per VRF and family until adds are
-                           refused, then deletes that each free a level-0 word with an add
-                           right behind that needs one and must succeed. Level 0 of both
-                           builds holds every VRF and family pair beside its reserve, so
-                           the test adds 64 pairs, never reaches table full and does not run
-                           this race (a known issue). When the race runs, the add's own walk
-                           outlasts the quarantine, so its allocation does not have to wait
-                           (``cov_alloc_waits_quarantine`` is not hit by this test).
+``race_route_oom``         The node bank of levels 8 to 15 with the fewest words (level 15 in
+                           the small build, level 8 in the large) filled with IPv6 routes of
+                           one VRF, 16 under each parent, until a route that needs one word
+                           there is refused. Every add is predicted from the model and
+                           ``LARGEST_CLASS``. Then deletes of routes whose parent has no other
+                           child each free one word, with an add right behind that needs one
+                           and must succeed.
 ``race_host_trie``         A /64 and a /128 of one address added and deleted in all six
                            orders, alone, under a /0 and under a /48, and a host route that an
                            IPv4 lookup normalizes to.

@@ -813,6 +813,233 @@ static task automatic check_bank_words(input string what);
   $display("%s: live array words L0..L15 and result slots:%s", what, model_line);
 endtask
 
+// Node bank fill
+// IPv6 routes of one VRF, each in a trie node of its own at the fill level. A dense route
+// shares its parent with up to 15 others. A sparse route has a parent of its own, so its
+// delete frees one word of the fill level and allocates nothing there.
+static int fill_level;
+static bit [11:0] fill_vrf;
+static route_key_t fill_held[$];
+static route_key_t fill_refused[$];
+
+// The fill level is the bank of levels 8 to 15 with the fewest free words, the lowest on a
+// tie. Only IPv6 routes reach these levels, so one VRF can fill any of them.
+static task automatic fill_start(input bit [11:0] vrf);
+  bit [31:0] data;
+  bit [31:0] fewest;
+  fewest = '1;
+  for (int level = 8; level < NODE_LEVELS; level++) begin
+    reg_read(REG_FREE_WORDS + 12'(4 * level), data);
+    if (data < fewest) begin
+      fewest = data;
+      fill_level = level;
+    end
+  end
+  fill_vrf = vrf;
+  fill_held.delete();
+  fill_refused.delete();
+  $display("fill: level %0d has %0d free words, %0d of them for adds", fill_level, fewest,
+           int'(fewest) - NODE_RESERVE);
+endtask
+
+static function automatic route_key_t fill_route(bit sparse, int index);
+  bit [127:0] pfx;
+  pfx = {sparse ? 16'h2002 : 16'h2001, 112'h0};
+  pfx |= 128'(sparse ? 16 * index : index) << (128 - 4 * fill_level);
+  return route_key(fill_vrf, V6, 4 * fill_level + 4, pfx);
+endfunction
+
+// Arrays an add needs, by bank and size, from the model's trie. The node of the route gets a
+// result array one slot longer. Where the path leaves the trie, the last node on it gets a
+// child array one word longer, and every new node above the route's level a child array of one.
+static function automatic void add_needs(route_key_t key, output int banks[$],
+                                         output int sizes[$]);
+  int target;
+  int level;
+  trie_node_t node;
+  banks.delete();
+  sizes.delete();
+  target = trie_level(key.fam, key.len);
+  node = trie_node(key.vrf, key.fam, target, key.pfx);
+  banks.push_back(RESULT_BANK);
+  sizes.push_back(trie_has(node) ? node_prefixes[node] + 1 : 1);
+
+  level = 0;
+  while (level <= target && trie_has(trie_node(key.vrf, key.fam, level, key.pfx))) level++;
+  for (int bank = level; bank <= target; bank++) begin
+    banks.push_back(bank);
+    if (bank == level && bank > 0)
+      sizes.push_back(node_children[trie_node(key.vrf, key.fam, bank - 1, key.pfx)] + 1);
+    else sizes.push_back(1);
+  end
+endfunction
+
+// One add, with its outcome predicted from every bank it needs an array in. An array of one
+// granule fits exactly when the model leaves a granule beside the delete reserve, because the
+// add waits out the quarantine. A longer one needs a LARGEST_CLASS at least its size, which is
+// exact only once the route engine is idle. A refused add must leave every FREE_WORDS as it
+// was and its address answered as before.
+static task automatic fill_add(input route_key_t key, input bit [19:0] nh, output bit ok,
+                               output bit level_short);
+  int banks[$];
+  int sizes[$];
+  bit fits;
+  bit [31:0] largest;
+  bit [31:0] free_before[RESULT_BANK+1];
+  bit [31:0] data;
+  bit [3:0] status;
+  string runs;
+  bit idle_read;
+  int reserve;
+  route_answer_t answer;
+
+  // Prediction
+  add_needs(key, banks, sizes);
+  fits = 1'b1;
+  level_short = 1'b0;
+  runs = "";
+  idle_read = 1'b0;
+  foreach (sizes[i]) if (sizes[i] > 1) idle_read = 1'b1;
+  if (idle_read) wait_engines_idle();
+  foreach (banks[i]) begin
+    if (sizes[i] > 1) begin
+      reg_read(REG_LARGEST_CLASS + 12'(4 * banks[i]), largest);
+    end else begin
+      reserve = (banks[i] == RESULT_BANK) ? RESULT_RESERVE : NODE_RESERVE;
+      largest = (bank_granules[banks[i]] - bank_used[banks[i]] > reserve) ? 1 : 0;
+    end
+    runs = {runs, $sformatf(" %0d:%0d/%0d", banks[i], sizes[i], largest)};
+    if (largest < sizes[i]) begin
+      fits = 1'b0;
+      if (banks[i] == fill_level) level_short = 1'b1;
+    end
+  end
+  if (!fits) begin
+    if (!idle_read) wait_engines_idle();
+    for (int bank = 0; bank <= RESULT_BANK; bank++)
+    reg_read(REG_FREE_WORDS + 12'(4 * bank), free_before[bank]);
+  end
+
+  route_add(.vrf(key.vrf), .pfx(key.pfx), .len(key.len), .nh(nh), .fam(key.fam));
+  last_status(status);
+  ok = (status == ST_OK);
+  if (ok != fits)
+    fail($sformatf("add of %032h/%0d answered %0d, bank:needed/largest run%s", key.pfx,
+                   key.len, status, runs));
+  if (ok) begin
+    fill_held.push_back(key);
+    return;
+  end
+
+  // Refused add
+  fill_refused.push_back(key);
+  check_equal("status of a refused add", status, ST_FULL);
+  if (!fits) begin
+    wait_engines_idle();
+    for (int bank = 0; bank <= RESULT_BANK; bank++) begin
+      reg_read(REG_FREE_WORDS + 12'(4 * bank), data);
+      if (data != free_before[bank])
+        fail($sformatf("FREE_WORDS[%0d] moved from %0d to %0d over a table full", bank,
+                       free_before[bank], data));
+    end
+  end
+  answer = route_answer(key.vrf, key.fam, key.pfx, last_seq());
+  expect_route(key.vrf, key.fam, key.pfx, answer.route_hit, answer.nh, answer.len);
+endtask
+
+// Whether the model proves a wholly free page in a node bank at every allocation of a batch
+// of adds under one parent. Each node of the level above owns at most one array there (the
+// growing node its old one while it copies), and the delete reserve holds 15 blocks. Adds
+// wait out the quarantine before they give up, so arrays in quarantine do not count.
+static function automatic bit fill_page_proved(int bank);
+  return bank_granules[bank] / PAGE_GRANULES > bank_used[bank-1] + MAX_CHILD_ARRAY - 1;
+endfunction
+
+// Dense routes, parent after parent, until the first route of a new parent is refused for
+// want of one word in the fill level. A parent whose next route is refused keeps what it has.
+// The first route of a parent is predicted alone. Its other 15 go back to back while the
+// model proves room for them, and one at a time with a prediction each once it cannot.
+static task automatic fill_dense();
+  int parent;
+  int child;
+  int adds;
+  int batched;
+  int first_seq;
+  longint started;
+  bit ok;
+  bit level_short;
+  bit [31:0] data;
+
+  parent = 0;
+  adds = 0;
+  batched = 0;
+  started = brl_tb.u_sb.cycle;
+  do begin
+    fill_add(fill_route(1'b0, 16 * parent), 20'(16 * parent), ok, level_short);
+    child = 1;
+    adds++;
+    if (ok && fill_page_proved(fill_level) &&
+        bank_granules[RESULT_BANK] - bank_used[RESULT_BANK] > RESULT_RESERVE + 16) begin
+      first_seq = last_seq() + 1;
+      for (; child < 16; child++) begin
+        route_key_t key;
+        key = fill_route(1'b0, 16 * parent + child);
+        route_add(.vrf(key.vrf), .pfx(key.pfx), .len(key.len), .nh(20'(16 * parent + child)),
+                  .fam(key.fam));
+        fill_held.push_back(key);
+      end
+      wait_commands();
+      for (int seq = first_seq; seq <= last_seq(); seq++)
+      check_equal("status of an add with a wholly free page", brl_tb.u_sb.status_of_seq[seq],
+                  ST_OK);
+      adds += 15;
+      batched += 15;
+    end
+    while (ok && child < 16) begin
+      fill_add(fill_route(1'b0, 16 * parent + child), 20'(16 * parent + child), ok, level_short);
+      child++;
+      adds++;
+    end
+    parent++;
+  end while ((ok || child > 1) && adds < 2 * bank_free_at_init[fill_level]);
+
+  $display("fill: %0d dense adds, %0d back to back, in %0d clocks, %0d refused", adds, batched,
+           brl_tb.u_sb.cycle - started, fill_refused.size());
+  $display("fill: level %0d full after %0d parents, %0d clocks per route add", fill_level,
+           parent, brl_tb.u_sb.route_add_clocks / brl_tb.u_sb.route_add_count);
+  if (ok || child > 1) begin
+    fail($sformatf("level %0d never refused a single word", fill_level));
+    return;
+  end
+  if (!level_short) fail($sformatf("the last add was refused in a bank other than level %0d",
+                                   fill_level));
+
+  // Nothing is left for adds but the delete reserve
+  wait_engines_idle();
+  reg_read(REG_FREE_WORDS + 12'(4 * fill_level), data);
+  check_equal("free words of the full level", data, NODE_RESERVE);
+  check_equal("live words of the full level", bank_used[fill_level],
+              bank_free_at_init[fill_level] - NODE_RESERVE);
+endtask
+
+// Routes of the fill out again, the newest first, all of them or the given count
+static task automatic fill_clear(input int count = 0);
+  if (count == 0) count = fill_held.size() + fill_refused.size();
+  for (int i = fill_held.size() - 1; i >= 0 && count > 0; i--) begin
+    if (!route_present(fill_held[i])) continue;
+    route_del(.vrf(fill_held[i].vrf), .pfx(fill_held[i].pfx), .len(fill_held[i].len),
+              .fam(fill_held[i].fam));
+    count--;
+  end
+  foreach (fill_refused[i])
+  if (count > 0 && route_present(fill_refused[i])) begin
+    route_del(.vrf(fill_refused[i].vrf), .pfx(fill_refused[i].pfx), .len(fill_refused[i].len),
+              .fam(fill_refused[i].fam));
+    count--;
+  end
+  wait_commands();
+endtask
+
 // Drops routes whose add was answered table full
 static task automatic forget_absent_routes();
   table_route_t kept[$];

@@ -1511,6 +1511,7 @@ endtask
 static task automatic test_cpl_all_codes();
   acl_mask_t mask;
   int rule_index;
+  int fulls_before_fill;
   bit done;
   int first_seq;
   bit [127:0] beats[$];
@@ -1592,77 +1593,32 @@ static task automatic test_cpl_all_codes();
   stream_stop = 1'b1;
   drain();
   check_acl_counts();
+  fulls_before_fill = brl_tb.u_sb.full_count;
 
-  // Level-0 bank filled with one node per VRF and family. Only the small build has fewer
-  // level-0 words than VRFs and families, so the large build stops here.
-  if (2 * NUM_VRF > NODE_BANK_WORDS[0] - NODE_RESERVE) begin
-    int fulls;
-    int added;
-    acl_key_t added_keys[$];
-    brl_tb.u_sb.full_packing_check = 1'b1;
-    fulls = 0;
-    added = 0;
-    for (int pair = 0; pair < 2 * NUM_VRF && fulls < 3; pair++) begin
-      bit [11:0] vrf;
-      bit fam;
-      bit [127:0] pfx;
-      bit [31:0] level0;
-      bit [31:0] result_class;
-      bit [31:0] free_before[RESULT_BANK+1];
-      int seq;
-      vrf = 12'(pair / 2);
-      fam = 1'(pair % 2);
-      pfx = fam ? (128'hA << 124) : v4(8'hA0, 0, 0, 0);
-      if (trie_has(trie_node(vrf, fam, 0, norm_addr(fam, pfx)))) continue;
-      wait_engines_idle();
-      reg_read(REG_LARGEST_CLASS, level0);
-      reg_read(REG_LARGEST_CLASS + 12'h40, result_class);
-      if (level0 == 0)
-        for (int bank = 0; bank <= RESULT_BANK; bank++)
-        reg_read(REG_FREE_WORDS + 12'(4 * bank), free_before[bank]);
-      route_add(.vrf(vrf), .pfx(pfx), .len(4), .nh(20'(pair)), .fam(fam));
-      seq = last_seq();
-      while (brl_tb.u_sb.completed_seq < seq) @(posedge brl_tb.clk);
-      if (brl_tb.u_sb.status_of_seq[seq] == ST_OK) begin
-        added++;
-        added_keys.push_back(make_key(vrf, fam, '0, pfx, 0, 0, 0, 0));
-        if (level0 == 0 || result_class == 0)
-          fail($sformatf("add of a level-0 node answered ok with LARGEST_CLASS %0d and %0d", level0,
-                         result_class));
-      end else begin
-        fulls++;
-        check_equal("status of an add into a full level-0 bank", brl_tb.u_sb.status_of_seq[seq],
-                    ST_FULL);
-        if (level0 != 0 && result_class != 0)
-          fail($sformatf("table full with LARGEST_CLASS %0d in level 0 and %0d in results", level0,
-                         result_class));
-        if (level0 == 0) begin
-          wait_engines_idle();
-          for (int bank = 0; bank <= RESULT_BANK; bank++) begin
-            reg_read(REG_FREE_WORDS + 12'(4 * bank), data);
-            if (data != free_before[bank])
-              fail($sformatf("FREE_WORDS[%0d] moved from %0d to %0d over a table full", bank,
-                             free_before[bank], data));
-          end
-          check_equal("level-0 free words when full", free_before[0], NODE_RESERVE);
-        end
-        expect_route(vrf, fam, pfx, 0, 0, 0);
-      end
-    end
-    $display("cpl_all_codes: %0d level-0 nodes added, then %0d table full answers", added, fulls);
-    if (fulls == 0) fail("the level-0 bank never answered table full");
-    check_bank_words("level 0 full");
+  // A node bank filled to table full
+  brl_tb.u_sb.full_packing_check = 1'b1;
+  fill_start(12'(NUM_VRF / 2 + 1));
+  fill_dense();
+  check_equal("table full answers of the fill", fill_refused.size(),
+              brl_tb.u_sb.full_count - fulls_before_fill);
+  reg_expect(REG_CPL_FULL, status_count[ST_FULL], "CPL_FULL after the fill");
+  reg_expect(REG_LAST_ERROR, {4'b0, last_error}, "LAST_ERROR after the fill");
+  check_bank_words($sformatf("level %0d full", fill_level));
 
-    // Deletes never answer table full, and the bank comes back whole
-    foreach (added_keys[i])
-    route_del(.vrf(added_keys[i].vrf), .pfx(added_keys[i].dst), .len(4), .fam(added_keys[i].fam));
+  // Deletes never answer table full, and the bank comes back whole. Emptying the large build's
+  // bank takes about 8,000 deletes at some 150 clocks each, past the watchdog, so there only
+  // the routes of the last four parents go, which shrink their arrays while the bank is full.
+  if (fill_held.size() <= 1024) begin
+    fill_clear();
     wait_engines_idle();
-    check_bank_words("level-0 nodes deleted");
-    reg_expect(REG_LARGEST_CLASS, PAGE_GRANULES, "LARGEST_CLASS[0] after the deletes");
-    check_equal("deletes answered table full", status_count[ST_FULL], brl_tb.u_sb.full_count);
+    check_bank_words($sformatf("level %0d emptied", fill_level));
+    reg_expect(REG_LARGEST_CLASS + 12'(4 * fill_level), PAGE_GRANULES,
+               "LARGEST_CLASS of the fill level after the deletes");
   end else begin
-    $display("cpl_all_codes: level-0 fill not run, the bank holds every VRF and family here");
+    fill_clear(64);
+    check_bank_words($sformatf("level %0d after 64 deletes", fill_level));
   end
+  check_equal("deletes answered table full", status_count[ST_FULL], brl_tb.u_sb.full_count);
   port_watch = 1'b0;
 endtask
 

@@ -1133,80 +1133,65 @@ static task automatic test_race_acl_swap();
   race_summary("race_acl_swap");
 endtask
 
-// Level 0 filled with one node per VRF and family until adds are refused, then a delete that
-// frees a level-0 word with an add behind it that needs one. An allocation waits for its
-// bank's quarantine before it answers out-of-memory, so that add must succeed.
+// A node bank filled to table full, then deletes that each free one word of it with an add
+// right behind that needs one word there and must succeed. An allocation waits for its bank's
+// quarantine before it answers out-of-memory.
 static task automatic test_race_route_oom();
-  int pairs;
-  int usable;
-  int held[$];
-  int refused[$];
-  int first_seq;
+  route_key_t singles[$];
+  route_key_t waiting[$];
+  bit ok;
+  bit level_short;
   bit [3:0] status;
+  bit [31:0] data;
 
   race_setup();
   brl_tb.u_sb.full_allowed = 1'b1;
-  usable = bank_free_at_init[0] - NODE_RESERVE;
-  pairs = 2 * NUM_VRF;
-  if (usable + 16 > pairs) begin
-    $display("race_route_oom: level 0 has %0d words for adds and %0d VRF and family pairs,",
-             usable, pairs);
-    $display("race_route_oom: so this build runs 64 pairs and never reaches table full");
-    pairs = 64;
+  fill_start(12'(NUM_VRF - 1));
+  for (int i = 0; i < 20; i++) begin
+    route_key_t key;
+    key = (i < 16) ? fill_route(1'b1, i) : fill_route(1'b0, 17 * i);
+    key.pfx |= random_addr() & ~addr_mask(key.len);
+    race_keys.push_back(route_key_of(fill_vrf, V6, key.pfx));
   end
-  foreach (table_vrfs[i]) begin
-    race_keys.push_back(route_key_of(12'(i * (NUM_VRF / 8)), V4, v4(17, 1, 1, 1)));
-    race_keys.push_back(route_key_of(12'(i * (NUM_VRF / 8)), V6, 128'h1234 << 112));
+
+  // Eight sparse routes, the dense fill, then eight sparse routes that find no word
+  for (int i = 0; i < 8; i++) begin
+    fill_add(fill_route(1'b1, i), 20'h80000 + 20'(i), ok, level_short);
+    if (!ok) fail("a sparse route was refused in an almost empty table");
+    else singles.push_back(fill_route(1'b1, i));
   end
+  fill_dense();
+  for (int i = 8; i < 16; i++) begin
+    fill_add(fill_route(1'b1, i), 20'h80000 + 20'(i), ok, level_short);
+    if (ok) singles.push_back(fill_route(1'b1, i));
+    else waiting.push_back(fill_route(1'b1, i));
+  end
+  $display("race_route_oom: %0d sparse routes held and %0d refused with level %0d full",
+           singles.size(), waiting.size(), fill_level);
+  if (waiting.size() == 0) fail($sformatf("level %0d never ran out", fill_level));
+
+  // A delete frees a word and an add that needs one follows at once
   race_start();
-
-  // One /4 per VRF and family, each in a level-0 node of its own
-  first_seq = last_seq() + 1;
-  for (int i = 0; i < pairs; i++) begin
-    if (i % 2 == 0) route_add(.vrf(12'(i / 2)), .pfx(v4(16, 0, 0, 0)), .len(4), .nh(20'(i)));
-    else route_add(.vrf(12'(i / 2)), .pfx(128'h1 << 124), .len(4), .nh(20'(i)), .fam(V6));
-  end
-  wait_commands();
-  for (int i = 0; i < pairs; i++) begin
-    if (brl_tb.u_sb.status_of_seq[first_seq+i] == ST_OK) held.push_back(i);
-    else refused.push_back(i);
-  end
-  $display("race_route_oom: %0d of %0d level-0 nodes added, %0d refused, %0d words usable",
-           held.size(), pairs, refused.size(), usable);
-  if (usable + 16 <= 2 * NUM_VRF && refused.size() == 0) fail("level 0 never ran out");
-
-  // A delete frees a level-0 word and an add that needs one follows at once
-  held.shuffle();
-  for (int round = 0; round < 8 && refused.size() != 0; round++) begin
-    int out;
-    int in;
-    out = held.pop_front();
-    in  = refused.pop_front();
-    race_keys.push_back(route_key_of(12'(out / 2), 1'(out % 2), (out % 2) ? 128'h1 << 124 :
-                                     v4(16, 1, 2, 3)));
-    race_keys.push_back(route_key_of(12'(in / 2), 1'(in % 2), (in % 2) ? 128'h1 << 124 :
-                                     v4(16, 1, 2, 3)));
-    if (out % 2 == 0) route_del(.vrf(12'(out / 2)), .pfx(v4(16, 0, 0, 0)), .len(4));
-    else route_del(.vrf(12'(out / 2)), .pfx(128'h1 << 124), .len(4), .fam(V6));
+  singles.shuffle();
+  for (int round = 0; round < 8 && waiting.size() != 0; round++) begin
+    route_key_t out;
+    route_key_t in;
+    out = singles.pop_front();
+    in  = waiting.pop_front();
+    route_del(.vrf(out.vrf), .pfx(out.pfx), .len(out.len), .fam(V6));
     idle($urandom_range(3) * 15);
     brl_tb.u_sb.full_allowed = 1'b0;
-    if (in % 2 == 0) route_add(.vrf(12'(in / 2)), .pfx(v4(16, 0, 0, 0)), .len(4), .nh(20'hF0000));
-    else route_add(.vrf(12'(in / 2)), .pfx(128'h1 << 124), .len(4), .nh(20'hF0000), .fam(V6));
+    route_add(.vrf(in.vrf), .pfx(in.pfx), .len(in.len), .nh(20'hF0000 + 20'(round)), .fam(V6));
     last_status(status);
     brl_tb.u_sb.full_allowed = 1'b1;
     check_equal("add behind a delete that freed its word", status, ST_OK);
-    held.push_back(in);
-    refused.push_back(out);
+    singles.push_back(in);
+    waiting.push_back(out);
   end
+  wait_engines_idle();
+  reg_read(REG_LARGEST_CLASS + 12'(4 * fill_level), data);
+  check_equal("largest free run of the full level after the swaps", data, 0);
 
-  // Everything out again
-  foreach (held[j]) begin
-    int i;
-    i = held[j];
-    if (i % 2 == 0) route_del(.vrf(12'(i / 2)), .pfx(v4(16, 0, 0, 0)), .len(4));
-    else route_del(.vrf(12'(i / 2)), .pfx(128'h1 << 124), .len(4), .fam(V6));
-  end
-  wait_commands();
   race_end();
   check_route_counts();
   check_bank_words("race_route_oom");
