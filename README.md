@@ -352,19 +352,50 @@ gives the reason. The traffic manager's entries come first.
   not show the fate of packets in flight. `tm_buf_write_starve` lets an
   egress port idle for at most 16 clocks while it owes a packet, and a packet
   is owed only once both its last ingress beat and the fall of its class's
-  pause are more than 32 clocks old. The specification bounds the idle
-  latency but gives no bound for the restart after a pause falls, so these
-  two figures are the test's own. They are limits of the checks.
+  pause are more than 32 clocks old. These two figures are the test's own
+  and looser than the idle bound of the interface specification
+  ("Scheduling"), which `tm_bounds` and `tm_pause_restart` check. They are
+  limits of the checks.
 - A last ingress beat with `in_tkeep` all zero counts as one byte. The
   interface specification requires at least one byte on every beat, so only a
   sender that breaks it sees this.
+- The bound of 84 clocks from a packet's last beat to its queuing and the
+  bound on an idle egress port hold only while every bank of the buffer has a
+  free cell (certain while `CELLS_USED` is at most 252, or 2,044 in the large
+  build), and the first only while no earlier packet of the same ingress port
+  that failed at its last beat still has cells to return. A replayed pointer
+  goes back to its free list only in a clock in which no transmitter reads its
+  bank, and nothing limits that wait. This was found by reading the logic and
+  no test builds the case (`tm_bounds` measured 34 clocks behind failed
+  packets). It can delay a packet's queuing and counting, and no packet is
+  lost.
+- A DWRR class with a small quantum leaves its port idle after a largest
+  packet of its class, because the scheduler adds one quantum per clock. With
+  a quantum of 1 byte the port sat idle for 9,147 clocks in `tm_bounds`. The
+  interface specification gives the bound, ceil(9,216 / Q) + 18 clocks, which
+  is 23 clocks at the reset quantum of 2,048.
+- A class configuration write in about the first 70 clocks after reset is
+  refused with SLVERR and sets `ERROR[1]`, because the check takes the shared
+  pool as zero until the counters are first summed. It was seen in a probe and
+  is in no test. The interface specification says that `SHARED_POOL` reads
+  zero for up to 100 clocks after reset, but not that a class write is refused
+  in that time, so software should wait for it.
 
-- brl_acl_probe misses setup by 42 ps in `make synth BUILD=small
-  UNIT=brl_acl_probe` (+485 ps in brl_acl_upd), on the path from its tuple
-  input port through the stash mux to the stash read-back output port, which
-  takes both 1,000 ps port budgets. It is a budget miss of the unit alone,
-  and the fix (a register on the read-back) is in the microarchitecture notes
-  and not made.
+- brl_acl_upd misses setup by 165 ps in `make synth BUILD=small
+  UNIT=brl_acl_upd`, on the path from `arb_aclupd_grant` to its entry
+  counts, which takes about 965 ps of logic against the 800 ps that the
+  arbiter's row leaves a receiver. The ACL read-back between the two ACL units
+  has a budget split of its own and meets it on both sides: +185 ps from the
+  tuple to the stash key in `make synth BUILD=small UNIT=brl_acl_probe` (the
+  unit's worst setup slack) and +177 ps into the engine's decode. Neither unit
+  has been laid out with these budgets. It is a budget miss of the unit alone,
+  and no fix is made.
+- `race_route_oom` and `cpl_all_codes` fill the smallest node bank of levels
+  8 to 15 to table full, which takes about 8,000 route adds and about 57 s
+  each in the large build. There `cpl_all_codes` deletes only the last 64
+  routes, so the bank is shown to come back whole in the small build only, and
+  `race_route_oom` runs lookups only in its delete and add rounds, not during
+  the fill. They are limits of the tests.
 - brl_acl_probe (83,818 cells against 73K) and brl_acl_upd (22,515 against
   17K) are over their cell budgets in `make synth BUILD=small`. The
   stash and its 23K of the engine's 40K moved into brl_acl_probe, whose budget
