@@ -292,11 +292,15 @@ in the test that measured it, and the small build's figures are from seed 11.
 | One queue of 32 B packets on one port | one packet per clock | 1.0000 | `tm_queue_drain` |
 | Idle latency, last ingress beat to first egress beat | at most 32 clocks | 21 clocks | `tm_latency` |
 | Start of a paused class after pause | at most 32 clocks | at most 16 clocks, with pause raised at every beat offset of 32 B to 9,216 B packets | `tm_pause` |
+| Start of a waiting DWRR class on an idle port | ceil(9,216 / Q) + 18 clocks (23 at the reset quantum) from the latest of its pause falling, the last beat of the packet in progress and its queuing | at most 16 clocks (9,216 B) and 12 clocks (64 B and 129 B) after a pause falls, and 54 clocks of margin on every start with quanta down to 1 byte | `tm_pause_restart`, `tm_bounds` |
+| Last ingress beat to queuing, seen through `QUEUE_PACKETS` | counted by a read 134 clocks after the last beat (84 to the queue and the counters' 50) | counted by a read 21 clocks (small) and 22 clocks (large) after the last beat, with the admission round robin busy on all four ports | `tm_bounds` |
+| One queue drained while three ingress ports write one-beat packets every clock | one packet per clock, and pause honoured within 32 clocks | 1.0000 packets per clock from the held queue, at most one idle clock while a packet was owed, and 11 clocks from pause to the last start | `tm_buf_write_starve` |
+| High-water marks after `CONTROL[17]` | zero, then the highest counts after later admissions | every peak register equal to the model after the clear, a drain and three admissions | `tm_peak_clear` |
 | DWRR byte share | within 2% of the quantum share over 10,000 packets per class | largest relative error 0.0007 | `tm_dwrr` |
 | Lossless incast, three ports into one, sender response 100 clocks | no lossless packet lost | none lost, in order and byte-exact, with HR 240 cells from the formula, and xoff rising 47 to 61 times per pair | `tm_incast_lossless` |
 | Alpha 8 on paused lossy queues | reservations never pass the buffer | 24 packets of 72 cells admitted one at a time, 1,728 cells of S = 1,792 | `tm_alpha8_paused` |
 | Cells free after every test | every cell | all 2,048 (small) and 16,384 (large) cells free and filled again after the drain, and every occupancy register reads zero | every top-level test |
-| Tests, both builds | every test passes | 19 top-level and 7 unit tests pass on each build at seed 11, and the small build's again at seed 17 | `make test-builds` in `.ci/run` |
+| Tests, both builds | every test passes | 23 top-level and 7 unit tests pass on each build at seed 11, and the small build's again at seed 17 | `make test-builds` in `.ci/run` |
 | Cells, small build | at most 60K before buffering | 168,333 cells and 293 SRAM macros (brl_tm_buf 84,665, brl_tm_admit 16,711, brl_tm_csr 13,400, brl_tm_queue 13,161, four brl_tm_sched 4,831 each, four brl_tm_ingress 3,141 each, four brl_tm_egress 2,174 each, glue 5), 195,695 instances after 27,362 buffers. The budget is missed (known issues) | `make synth BLOCK=tm BUILD=small` (14 min beside other work) |
 | Setup slack at 400 MHz, slow corner, small build | no negative slack | +309 ps on clocked paths after buffering (into the configuration registers of brl_tm_csr), with every port on the block's budget row and `rst_n` a false path, reset recovery +2,205 ps and removal +61 ps | `make synth BLOCK=tm BUILD=small` |
 
