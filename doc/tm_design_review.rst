@@ -146,8 +146,9 @@ yet is also listed under the README's known issues.
        ``brl_tm_admit`` because it also feeds ``brl_tm_csr``. ``make synth``
        now fails when a block top has a port off the block row or a timed
        ``rst_n``.
-     - ``make synth BLOCK=tm BUILD=small`` (not yet run with these
-       constraints) and ``make synth BLOCK=tm BUILD=small UNIT=brl_tm_egress``
+     - ``make synth BLOCK=tm BUILD=small`` (all 1,370 inputs and 1,258
+       outputs on the block row, ``rst_n`` a false path, +309 ps on clocked
+       paths and +61 ps of removal) and ``make synth BLOCK=tm BUILD=small UNIT=brl_tm_egress``
        (``out_tready`` and the 295 output bits of ``out_t*`` on the block
        row, where all 636 ports were on the unit row). That unit run still
        fails the new check, on a path through the unit from
