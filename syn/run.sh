@@ -45,6 +45,16 @@ flow() {
   make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" BLOCK="$block" BUILD="$build" UNIT="$unit" "$@"
 }
 
+# Constraints behind the work folder
+# The flow tracks syn/constraint.sdc alone, and the port budgets it sources
+# from syn/ports.tcl would otherwise stay as the last synthesis wrote them, so
+# a change in either starts the flow over.
+constraints=$(cat "$root/syn/constraint.sdc" "$root/syn/ports.tcl" | sha256sum | cut -c1-16)
+if [ "$(cat "$work/brl_constraints.txt" 2>/dev/null)" != "$constraints" ]; then
+  flow clean_all >/dev/null
+  echo "$constraints" >"$work/brl_constraints.txt"
+fi
+
 # Flow call with the peak memory of its largest process and its wall time
 timed_flow() {
   local start=$SECONDS
