@@ -24,6 +24,31 @@
 # 250 ps in the probe and 300 ps of wire, which leaves the pipe its usual
 # 1,350 ps. Its row is the probe's input and brl_cmd's output.
 #
+# brl_key's intake is combinational from the arbiter's bubble to its busy and
+# walk ready outputs, and brl_slot_arb takes the busy into its run counter and
+# bubble flop, so the loop between the two units is broken by that flop alone.
+# The path from it runs through brl_key and back into the arbiter, or on to the
+# walk state of brl_lpm_upd. We give it 200 ps in the arbiter after the clock,
+# 300 ps of wire, 1,150 ps in brl_key, 300 ps of wire and 500 ps in the unit
+# that captures it. The block's request valid reaches the same two outputs with
+# 650 ps left in brl_key. The row intake_key holds brl_key's bubble input and
+# busy and walk ready outputs, and intake_ends their other ends. The strobe to
+# brl_cmd leaves the same flop and keeps the arbiter rows, which only give
+# brl_cmd less time than it could have.
+#
+# In Barite-TM the egress pick window is combinational from the returning
+# descriptor and the scheduler's flight count to egr_sch_pick_ok, which the
+# scheduler's pick takes into its flops. Both sources are flops, in
+# brl_tm_queue and brl_tm_sched. We give the path 350 ps in the source after
+# the clock, 300 ps of wire, 725 ps in brl_tm_egress, 300 ps of wire and 775 ps
+# in the scheduler. The row pick_window holds the egress's descriptor and
+# flight inputs and pick output, and the scheduler's descriptor input.
+# pick_ends holds the queue's descriptor outputs and the scheduler's pick input
+# and flight output.
+#
+# No two rows share an input or an output delay, because the budget check
+# tells a port's row by the delays that the timer read.
+#
 # The minimum input delay is about the clock-to-output of a platform flop at
 # BC. The minimum output delay of -20 ps makes the sender hold its data that
 # long after the edge on top of the 20 ps hold uncertainty, which is what the
@@ -38,6 +63,10 @@ set ::brl_port_budgets {
   readback_probe  600        40         1250        -20
   readback_engine 1500       40         2150        -20
   default_action  550        40         2200        -20
+  intake_key      500        40         800         -20
+  intake_ends     1950       40         2250        -20
+  pick_window     650        40         1075        -20
+  pick_ends       1675       40         2100        -20
 }
 
 # Designs whose ports are the block boundary
@@ -57,6 +86,15 @@ proc brl_port_boundary { port } {
   }
   if { [string match brl_tm_* $design] && [regexp {^(in_t|out_t|s_axil_|pause|irq)} $name] } {
     return block
+  }
+  if { [regexp {^(arb_key_bubble|key_arb_intake_busy|key_lpmupd_walk_ready)$} $name] } {
+    return [expr {$design == "brl_key" ? "intake_key" : "intake_ends"}]
+  }
+  if { [regexp {^(que_port_desc|sch_egr_flight_beats|egr_sch_pick_ok)} $name] } {
+    if { $design == "brl_tm_egress" || ($design == "brl_tm_sched" && [string match que_port_desc* $name]) } {
+      return pick_window
+    }
+    return pick_ends
   }
   if { $design == "brl_slot_arb" } {
     return arbiter_inside
