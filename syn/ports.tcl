@@ -8,7 +8,9 @@
 # the path. The arbiter's grants are combinational from the engines' valids
 # and the pipes' use bits, so its boundary splits the period four ways:
 # 600 ps in the sender, 300 ps of wire, 450 ps in brl_slot_arb, 300 ps of wire
-# and 800 ps in the receiver.
+# and 800 ps in the receiver. The access words that go with the valids carry
+# the arb word as well, but they run from the engine straight to the bank and
+# keep the unit row.
 #
 # The ACL engine's read-back is combinational in both units. brl_acl_upd
 # drives aclupd_probe_tuple from its command register, brl_acl_probe muxes
@@ -36,15 +38,21 @@
 # brl_cmd leaves the same flop and keeps the arbiter rows, which only give
 # brl_cmd less time than it could have.
 #
-# In Barite-TM the egress pick window is combinational from the returning
-# descriptor and the scheduler's flight count to egr_sch_pick_ok, which the
-# scheduler's pick takes into its flops. Both sources are flops, in
-# brl_tm_queue and brl_tm_sched. We give the path 350 ps in the source after
-# the clock, 300 ps of wire, 725 ps in brl_tm_egress, 300 ps of wire and 775 ps
-# in the scheduler. The row pick_window holds the egress's descriptor and
-# flight inputs and pick output, and the scheduler's descriptor input.
-# pick_ends holds the queue's descriptor outputs and the scheduler's pick input
-# and flight output.
+# Three paths of Barite-TM pass through a unit between two registers of its
+# neighbours. The egress pick window is combinational from the returning
+# descriptor and the scheduler's flight count to egr_sch_pick_ok, and
+# brl_tm_queue's round-robin picks answer the ingress enqueue and scheduler
+# dequeue valids with their readies in the same clock. The descriptor, the
+# flight count and both valids leave flops, and the scheduler's pick or the
+# ingress's retire logic takes the pick ok or the ready into its flops. We
+# give the pick window and the enqueue 350 ps in the source after the clock,
+# 300 ps of wire, 725 ps in the unit they pass through, 300 ps of wire and
+# 775 ps in the capturing unit. The row through_middle holds the middle unit's
+# ports of these paths and the scheduler's descriptor input, and through_ends
+# their other ends. The scheduler's pick logic behind que_sch_deq_ready is
+# deeper than behind egr_sch_pick_ok, so the dequeue gets 225 ps in the
+# scheduler before its valid port, 300 ps of wire, 725 ps in the queue, 300 ps
+# of wire and 900 ps in the scheduler (dequeue_middle, dequeue_ends).
 #
 # No two rows share an input or an output delay, because the budget check
 # tells a port's row by the delays that the timer read.
@@ -65,8 +73,10 @@ set ::brl_port_budgets {
   default_action  550        40         2200        -20
   intake_key      500        40         800         -20
   intake_ends     1950       40         2250        -20
-  pick_window     650        40         1075        -20
-  pick_ends       1675       40         2100        -20
+  through_middle  650        40         1075        -20
+  through_ends    1675       40         2100        -20
+  dequeue_middle  525        40         1200        -20
+  dequeue_ends    1550       40         2225        -20
 }
 
 # Designs whose ports are the block boundary
@@ -92,9 +102,18 @@ proc brl_port_boundary { port } {
   }
   if { [regexp {^(que_port_desc|sch_egr_flight_beats|egr_sch_pick_ok)} $name] } {
     if { $design == "brl_tm_egress" || ($design == "brl_tm_sched" && [string match que_port_desc* $name]) } {
-      return pick_window
+      return through_middle
     }
-    return pick_ends
+    return through_ends
+  }
+  if { [regexp {^(ing_que_enq_valid|que_ing_enq_ready)} $name] } {
+    return [expr {$design == "brl_tm_queue" ? "through_middle" : "through_ends"}]
+  }
+  if { [regexp {^(sch_que_deq_valid|que_sch_deq_ready)} $name] } {
+    return [expr {$design == "brl_tm_queue" ? "dequeue_middle" : "dequeue_ends"}]
+  }
+  if { [regexp {^(lpmupd_arb_(root|node|res|host)|aclupd_arb_acc|arb_pipe_(root|node|res|host)|arb_probe_acl)(\[|$)} $name] } {
+    return unit
   }
   if { $design == "brl_slot_arb" } {
     return arbiter_inside
