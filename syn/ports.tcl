@@ -38,21 +38,22 @@
 # brl_cmd leaves the same flop and keeps the arbiter rows, which only give
 # brl_cmd less time than it could have.
 #
-# Three paths of Barite-TM pass through a unit between two registers of its
+# Several paths of Barite-TM pass through a unit between two registers of its
 # neighbours. The egress pick window is combinational from the returning
-# descriptor and the scheduler's flight count to egr_sch_pick_ok, and
-# brl_tm_queue's round-robin picks answer the ingress enqueue and scheduler
-# dequeue valids with their readies in the same clock. The descriptor, the
-# flight count and both valids leave flops, and the scheduler's pick or the
-# ingress's retire logic takes the pick ok or the ready into its flops. We
-# give the pick window and the enqueue 350 ps in the source after the clock,
-# 300 ps of wire, 725 ps in the unit they pass through, 300 ps of wire and
-# 775 ps in the capturing unit. The row through_middle holds the middle unit's
-# ports of these paths and the scheduler's descriptor input, and through_ends
-# their other ends. The scheduler's pick logic behind que_sch_deq_ready is
-# deeper than behind egr_sch_pick_ok, so the dequeue gets 225 ps in the
-# scheduler before its valid port, 300 ps of wire, 725 ps in the queue, 300 ps
-# of wire and 900 ps in the scheduler (dequeue_middle, dequeue_ends).
+# descriptor and the scheduler's flight count to egr_sch_pick_ok. The
+# round-robin picks of brl_tm_queue (enqueue and dequeue) and of brl_tm_admit
+# (admission requests and releases) answer their valids with readies in the
+# same clock. The descriptor, the flight count and every valid leave flops or
+# a FIFO's empty flag, and the scheduler's pick, the ingress or the egress
+# takes the pick ok or the ready into its flops. We give these paths 350 ps in
+# the source after the clock, 300 ps of wire, 725 ps in the unit they pass
+# through, 300 ps of wire and 775 ps in the capturing unit. The row
+# through_middle holds the middle unit's ports of these paths and the
+# scheduler's descriptor input, and through_ends their other ends. The
+# scheduler's pick logic behind que_sch_deq_ready is deeper than behind
+# egr_sch_pick_ok, so the dequeue gets 225 ps in the scheduler before its
+# valid port, 300 ps of wire, 725 ps in the queue, 300 ps of wire and 900 ps
+# in the scheduler (dequeue_middle, dequeue_ends).
 #
 # No two rows share an input or an output delay, because the budget check
 # tells a port's row by the delays that the timer read.
@@ -106,8 +107,8 @@ proc brl_port_boundary { port } {
     }
     return through_ends
   }
-  if { [regexp {^(ing_que_enq_valid|que_ing_enq_ready)} $name] } {
-    return [expr {$design == "brl_tm_queue" ? "through_middle" : "through_ends"}]
+  if { [regexp {^(ing_que_enq_valid|que_ing_enq_ready|(ing|egr)_adm_(req|rel)_valid|adm_(ing|egr)_(req|rel)_ready)} $name] } {
+    return [expr {$design in {brl_tm_queue brl_tm_admit} ? "through_middle" : "through_ends"}]
   }
   if { [regexp {^(sch_que_deq_valid|que_sch_deq_ready)} $name] } {
     return [expr {$design == "brl_tm_queue" ? "dequeue_middle" : "dequeue_ends"}]
