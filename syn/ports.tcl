@@ -38,6 +38,13 @@
 # brl_cmd leaves the same flop and keeps the arbiter rows, which only give
 # brl_cmd less time than it could have.
 #
+# The pipe's root-bank use bit is two gates from brl_key's intake register,
+# so the arbiter path of that bit starts in brl_key. brl_key's intake ports
+# are flops, and we give them 150 ps in brl_key and 150 ps of gates in the
+# pipe, which with the wire between them is the 600 ps that the arbiter rows
+# give the pipe. The row pipe_intake is brl_key's key_pipe_intake outputs and
+# the pipe's inputs of the same name.
+#
 # Several paths of Barite-TM pass through a unit between two registers of its
 # neighbours. The egress pick window is combinational from the returning
 # descriptor and the scheduler's flight count to egr_sch_pick_ok. The
@@ -74,6 +81,7 @@ set ::brl_port_budgets {
   default_action  550        40         2200        -20
   intake_key      500        40         800         -20
   intake_ends     1950       40         2250        -20
+  pipe_intake     450        40         2300        -20
   through_middle  650        40         1075        -20
   through_ends    1675       40         2100        -20
   dequeue_middle  525        40         1200        -20
@@ -100,6 +108,9 @@ proc brl_port_boundary { port } {
   }
   if { [regexp {^(arb_key_bubble|key_arb_intake_busy|key_lpmupd_walk_ready)$} $name] } {
     return [expr {$design == "brl_key" ? "intake_key" : "intake_ends"}]
+  }
+  if { [regexp {^key_pipe_intake} $name] } {
+    return pipe_intake
   }
   if { [regexp {^(que_port_desc|sch_egr_flight_beats|egr_sch_pick_ok)} $name] } {
     if { $design == "brl_tm_egress" || ($design == "brl_tm_sched" && [string match que_port_desc* $name]) } {
