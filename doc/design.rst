@@ -992,7 +992,11 @@ port, which is the required time at the output less the input delay. The
 step fails when a port has no delay or delays of no row, when such a path is
 left less than 0 ps (its input and output delays and the setup uncertainty
 add up to the period or more), or when ``brl_top`` or ``brl_tm_top`` has a
-port off the block row or a timed ``rst_n``.
+port off the block row or a timed ``rst_n``. The flow tracks the constraint
+file alone, so ``syn/run.sh`` keeps a hash of it and of the port budgets in
+the work folder and starts the flow over from synthesis when either changes.
+Otherwise a new budget would leave the delays of the last synthesis in place
+for the check to read.
 
 Unit layouts
 ~~~~~~~~~~~~
@@ -1187,8 +1191,20 @@ Block                           1,000 ps             1,000 ps             every 
                                                                           ``brl_tm_top``, and the block's
                                                                           own ports on a unit alone
 Between two units               1,100 ps             1,650 ps             all others
-Arbiter, in ``brl_slot_arb``    900 ps               1,100 ps             every port of the arbiter
-Arbiter, in its neighbours      1,650 ps             1,850 ps             ``arb_*`` and ``*_arb_*``
+Arbiter, in ``brl_slot_arb``    900 ps               1,100 ps             every other port of the
+                                                                          arbiter
+Arbiter, in its neighbours      1,650 ps             1,850 ps             the other valids, grants,
+                                                                          use bits and strobes named
+                                                                          ``arb_*`` or ``*_arb_*``
+Key intake, in ``brl_key``      500 ps               800 ps               ``arb_key_bubble``,
+                                                                          ``key_arb_intake_busy``,
+                                                                          ``key_lpmupd_walk_ready``
+Key intake, at its ends         1,950 ps             2,250 ps             the same ports of
+                                                                          ``brl_slot_arb`` and
+                                                                          ``brl_lpm_upd``
+Pipe intake                     450 ps               2,300 ps             ``key_pipe_intake``, in
+                                                                          ``brl_key`` and
+                                                                          ``brl_lpm_pipe``
 ACL read-back, in the probe     600 ps               1,250 ps             ``aclupd_probe_tuple``,
                                                                           ``probe_aclupd_mask``,
                                                                           ``probe_aclupd_stash_*``
@@ -1203,8 +1219,10 @@ Between two units the sender gets 800 ps, the wire 300 ps and the receiver
 1,350 ps. The arbiter's grants are combinational from the engines' valids and
 the pipes' use bits, so a path through it is split four ways: 600 ps in the
 sender, 300 ps of wire on each side, 450 ps in ``brl_slot_arb`` and 800 ps in
-the receiver. The block ports keep the block's own budget of 1,000 ps outside
-on each side.
+the receiver. The access words that go with the valids (``lpmupd_arb_node``
+into ``arb_pipe_node``, for example) carry the arb word in their names but
+run from the engine straight to the bank, so they keep the unit row. The
+block ports keep the block's own budget of 1,000 ps outside on each side.
 
 The ACL read-back leaves ``brl_acl_upd``'s command register on
 ``aclupd_probe_tuple``, goes through the probe's mask and stash muxes and
@@ -1223,6 +1241,41 @@ On a miss the probe puts ``brl_cmd``'s default action on
 register of ``brl_cmd`` through the probe to the merge register of
 ``brl_lpm_pipe``. It gets 250 ps in ``brl_cmd``, 300 ps of wire, 250 ps in the
 probe and 300 ps of wire, which leaves the pipe the 1,350 ps of the unit row.
+
+The request intake is combinational in ``brl_key``. The arbiter's forced
+bubble (``arb_key_bubble``) clears ``req_ready``, and the accept that follows
+leaves on ``key_arb_intake_busy`` and, inverted, on ``key_lpmupd_walk_ready``.
+``brl_slot_arb`` takes the busy into its run counter and next bubble, and
+``brl_lpm_upd`` takes the walk ready into its state register. The arbiter's
+bubble flop is therefore the only register in the loop between the two
+units. The arbiter rows on both of ``brl_key``'s ports would leave it
+2,450 - 1,650 - 1,850 = -1,050 ps between them, so the path from the bubble
+flop gets 200 ps in the arbiter after the clock, 300 ps of wire, 1,150 ps in
+``brl_key``, 300 ps of wire and 500 ps in the unit that captures it. ``req_valid`` reaches the same two outputs from the block row with 650 ps
+left in ``brl_key``, and the bubble reaches ``req_ready`` with 950 ps. The
+bubble strobe to ``brl_cmd`` leaves the same flop and keeps the arbiter rows,
+which only give ``brl_cmd`` less time than it could have.
+
+The pipe's root-bank use bit (``pipe_arb_root_use``) is two gates from
+``brl_key``'s intake register, so the arbiter path of that bit starts in
+``brl_key``. The 600 ps that the arbiter rows give the pipe as the sender must
+then hold ``brl_key``'s flop, the wire and the two gates, and the intake ports
+take 150 ps in ``brl_key`` and 150 ps in the pipe. The other use bits leave
+flops of the pipe.
+
+The bubble flop reaches ``arb_key_bubble`` with 83 ps of its 200 ps to spare
+in ``make synth BUILD=small UNIT=brl_slot_arb`` and with 43.4 ps at WC in the
+routed layout of ``make pnr BUILD=small UNIT=brl_slot_arb``. In ``make synth
+BUILD=small UNIT=brl_key`` the least time that the budgets leave between two
+ports is 350 ps (``pipe_key_result_valid`` to ``res_valid``), and the intake
+register reaches ``key_pipe_intake`` with 28 ps of its 150 ps to spare. In
+the routed layout of ``make pnr BUILD=small UNIT=brl_key`` that margin is
+8.8 ps at WC, the unit's worst setup path.
+
+Barite-TM adds four rows of its own for the paths that pass through one of
+its units (Barite-TM microarchitecture, "Area and timing"). No two rows share
+an input or an output delay, because the budget check tells a port's row by
+the delays that the timer read.
 
 A unit alone keeps the block row on the ports that its block exposes, for
 example ``req_*`` on ``brl_key`` or ``out_t*`` on ``brl_tm_egress``. The

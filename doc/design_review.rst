@@ -324,3 +324,66 @@ pass yet is also listed under the README's known issues.
        slack, -165 ps from ``arb_aclupd_grant`` to its entry counts, is on
        the arbiter boundary and not covered by this row. Neither unit has
        been laid out with these budgets.
+   * - 26
+     - Found by the port budget check of ``make synth``. ``brl_key`` took the
+       arbiter rows on ``arb_key_bubble`` (1,650 ps in) and
+       ``key_arb_intake_busy`` (1,850 ps out), which its intake joins through
+       ``req_ready`` and the accept with no flop between. The budgets left the
+       unit 2,450 - 1,650 - 1,850 = -1,050 ps, and its layout missed setup by
+       1,296 ps on that path. ``make synth BUILD=small UNIT=brl_key`` also
+       flagged the bubble to ``key_lpmupd_walk_ready`` (-850 ps) and to
+       ``req_ready`` (-200 ps), and ``req_valid`` to the busy (-400 ps) and to
+       the walk ready (-200 ps).
+     - high
+     - ``brl_slot_arb`` registers the busy into its run counter and bubble
+       flop, and that flop is the only register in the loop between the two
+       units. The path from it gets a row on each side and is split five
+       ways: 200 ps in the arbiter, 300 ps of wire, 1,150 ps in ``brl_key``,
+       300 ps of wire and 500 ps in ``brl_slot_arb`` or ``brl_lpm_upd``.
+     - ``make synth BUILD=small UNIT=brl_key`` (least budget between two
+       ports 350 ps), ``make synth BUILD=small
+       UNIT=brl_slot_arb`` (bubble flop to ``arb_key_bubble`` +83 ps),
+       ``make synth BUILD=small UNIT=brl_lpm_upd`` (+272 ps from
+       ``key_lpmupd_walk_ready`` to its state register, timed on its
+       netlist), and ``make pnr BUILD=small UNIT="brl_slot_arb brl_key"``
+       (routed setup at WC +43.4 ps in ``brl_slot_arb``, on the bubble flop
+       to ``arb_key_bubble``), then ``make pnr BUILD=small UNIT=brl_key``
+       again after row 28 (routed setup at WC +8.8 ps). The layout of
+       ``brl_key`` misses hold at BC by 0.3 ps inside the unit, at the
+       address of its result FIFO macro, which this row does not cover
+       (README, known issues).
+   * - 27
+     - Found by the port budget check of ``make synth``. The update engines'
+       access words (``lpmupd_arb_root``, ``lpmupd_arb_node``,
+       ``lpmupd_arb_res``, ``lpmupd_arb_host`` and ``aclupd_arb_acc``, and
+       ``arb_pipe_*`` and ``arb_probe_acl`` at the banks) matched the arbiter
+       rows by name, although they go from the engine straight to the bank.
+       The two rows add up to 3,500 ps for a path of 2,750 ps, so
+       ``brl_lpm_upd`` had 600 ps for them and missed setup by 380 ps from
+       ``lpmupd_key_walk`` to ``lpmupd_arb_node`` in ``make synth
+       BUILD=small UNIT=brl_lpm_upd``.
+     - medium
+     - The access words keep the unit row on both sides. Only the valids,
+       grants, use bits and strobes take the arbiter rows.
+     - ``make synth BUILD=small UNIT=brl_lpm_upd`` (now -180 ps on the same
+       path, which is logic deeper than the unit row allows and is listed
+       in the README's known issues). ``brl_lpm_pipe``, ``brl_acl_upd`` and
+       ``brl_acl_probe`` only gain time from the change, and only the
+       pipe has been run again.
+   * - 28
+     - Found by the port budget check of ``make synth``. The pipe's
+       root-bank use bit is two gates from ``brl_key``'s intake register, so
+       the arbiter path of that bit starts in ``brl_key``. The unit row on
+       ``key_pipe_intake`` and the arbiter row on ``pipe_arb_root_use`` left
+       the gates -500 ps, and ``make synth BUILD=small UNIT=brl_lpm_pipe``
+       missed setup by 576 ps on that path.
+     - high
+     - The intake ports get a row of their own with 150 ps in ``brl_key``
+       and 150 ps in the pipe, which with the wire is the 600 ps that the
+       arbiter rows give the pipe as the sender.
+     - ``make synth BUILD=small UNIT=brl_lpm_pipe`` (+74 ps on the root use
+       bit, the unit's worst setup slack), ``make synth BUILD=small
+       UNIT=brl_key`` (+28 ps from the intake register to
+       ``key_pipe_intake``) and ``make pnr BUILD=small UNIT=brl_key``
+       (+8.8 ps at WC on the same path, the unit's worst routed setup
+       slack)

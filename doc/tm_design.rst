@@ -163,10 +163,113 @@ ports (``in_t*``, ``out_t*``, ``s_axil_*``, ``pause`` and ``irq``) and takes the
 unit row on the others. ``xoff`` stays on the unit row in ``brl_tm_admit``
 because it also feeds ``brl_tm_csr``.
 
-Note that the unit row assumes a flop on one side of every port, and some
-paths cross a unit from one neighbour to another in one clock. In ``make synth
-BLOCK=tm BUILD=small UNIT=brl_tm_egress`` the path from ``que_port_desc`` to
-``egr_sch_pick_ok`` is left -300 ps by the two unit rows and misses setup by
-893 ps, so that run fails its port budget check. Such paths need a split of
-their own, as the engine's ACL read-back has, before a unit of the traffic
-manager can be laid out alone.
+Note that the unit row assumes a flop on one side of every port, and several
+paths cross a unit with no flop in it. ``egr_sch_pick_ok`` is combinational in
+brl_tm_egress from the returning descriptor (``que_port_desc``, registered in
+brl_tm_queue) and from the scheduler's flight count
+(``sch_egr_flight_beats``, registered in brl_tm_sched), and the scheduler's
+pick takes it into its pointer, deficit and flight registers in the same
+clock. brl_tm_queue's round-robin picks answer ``ing_que_enq_valid`` with
+``que_ing_enq_ready`` and ``sch_que_deq_valid`` with ``que_sch_deq_ready`` in
+the same clock, and brl_tm_admit's picks answer the admission requests and
+the releases of the ingress and the egress in the same way. Every valid
+leaves a flop (the egress's release valid is its FIFO's empty flag), and the
+ingress, the egress and the scheduler take the readies into their
+registers. The unit row on both sides would leave the middle unit
+2,450 - 1,100 - 1,650 = -300 ps, so each path gets its own split:
+
+==================  ==========  ========  ===========  ========  =============
+Path                Source,     Wire      Middle       Wire      Capture,
+                    after the             unit                   before the
+                    clock                                        clock
+==================  ==========  ========  ===========  ========  =============
+Pick window         350 ps      300 ps    725 ps       300 ps    775 ps
+Enqueue handshake   350 ps      300 ps    725 ps       300 ps    775 ps
+Admission           350 ps      300 ps    725 ps       300 ps    775 ps
+Dequeue handshake   225 ps      300 ps    725 ps       300 ps    900 ps
+==================  ==========  ========  ===========  ========  =============
+
+The dequeue gets more time in the scheduler because its ready also selects
+the one-beat flag of the packet behind the claimed head before the pick. The
+rows follow from the splits. Each side's delay is the other side's share plus
+the wires:
+
+================  ===================  ===================  =====================================
+Boundary          Input delay,         Output delay,        Ports
+                  maximum              maximum
+================  ===================  ===================  =====================================
+Through, middle   650 ps               1,075 ps             ``que_port_desc*``,
+                                                            ``sch_egr_flight_beats`` and
+                                                            ``egr_sch_pick_ok`` of the egress,
+                                                            ``ing_que_enq_valid`` and
+                                                            ``que_ing_enq_ready`` of the queue,
+                                                            ``*_adm_req_valid``,
+                                                            ``*_adm_rel_valid`` and
+                                                            ``adm_*_ready`` of the admission
+                                                            unit, ``que_port_desc*`` of the
+                                                            scheduler
+Through, ends     1,675 ps             2,100 ps             ``que_port_desc*`` of the queue,
+                                                            ``egr_sch_pick_ok`` and
+                                                            ``sch_egr_flight_beats`` of the
+                                                            scheduler, and the ingress and
+                                                            egress ends of the handshakes
+Dequeue, middle   525 ps               1,200 ps             ``sch_que_deq_valid`` and
+                                                            ``que_sch_deq_ready`` of the queue
+Dequeue, ends     1,550 ps             2,225 ps             the same ports of the scheduler
+================  ===================  ===================  =====================================
+
+The shares follow the logic of each unit alone. The table gives the setup
+slack of each share on the buffered netlist of ``make synth BLOCK=tm
+BUILD=small UNIT=<unit>``, taken with the timer from or to the port. Only
+the worst slack of a unit is printed by the make target itself.
+
+==================  ==================================  ===========
+Unit                Share                               Setup slack
+==================  ==================================  ===========
+``brl_tm_queue``    ``sch_que_deq_valid`` to            +92 ps
+                    ``que_sch_deq_ready``
+``brl_tm_queue``    ``ing_que_enq_valid`` to            +197 ps
+                    ``que_ing_enq_ready``
+``brl_tm_egress``   ``que_port_desc`` to                +132 ps
+                    ``egr_sch_pick_ok``
+``brl_tm_sched``    ``egr_sch_pick_ok`` to ``boost_q``  +124 ps
+``brl_tm_sched``    ``que_sch_deq_ready`` to            +99 ps
+                    ``boost_q``
+``brl_tm_sched``    register to ``sch_que_deq_valid``   +95 ps
+``brl_tm_sched``    register to                         +192 ps
+                    ``sch_egr_flight_beats``
+``brl_tm_ingress``  ``que_ing_enq_ready`` to            +382 ps
+                    ``head_ptr_q``
+``brl_tm_ingress``  register to ``ing_que_enq_valid``   +249 ps
+``brl_tm_admit``    ``ing_adm_rel_valid`` to            +115 ps
+                    ``adm_ing_rel_ready``
+``brl_tm_admit``    ``ing_adm_req_valid`` to            +502 ps
+                    ``adm_ing_req_ready``
+``brl_tm_ingress``  register to ``ing_adm_req_valid``   +232 ps
+``brl_tm_ingress``  register to ``ing_adm_rel_valid``   +236 ps
+``brl_tm_ingress``  ``adm_ing_rel_ready`` to its flops  +559 ps
+``brl_tm_egress``   register to ``egr_adm_rel_valid``   +172 ps
+``brl_tm_egress``   ``adm_egr_rel_ready`` to its flops  +603 ps
+==================  ==================================  ===========
+
+brl_tm_buf answers the ingress's writes and frees and the egress's reads in
+the same way: its grants and the new cell pointer are combinational from the
+valids and from the banks in the access words. These ports keep the unit
+row, which leaves each such path -300 ps, so ``make synth BLOCK=tm
+BUILD=small UNIT=brl_tm_buf`` fails its budget check. Timed on that netlist,
+the buffer's logic takes 1,257 ps from ``ing_buf_wr_valid`` to
+``buf_ing_wr_ptr``, 945 ps to ``buf_ing_wr_grant``, 820 ps from
+``egr_buf_rd`` to ``buf_ing_free_ready`` and 402 ps to ``buf_egr_rd_grant``.
+The ingress and egress take 252 ps to 274 ps before their ports and 124 ps
+(the pointer) to 501 ps (the read grant) after them. Each path fits in the
+period, but a split of the buffer's rows leaves every share 35 ps to 85 ps at
+synthesis, which a unit of about 105,000 um2 will not keep once placed. We
+therefore expect the fix to be a register on the buffer's grants and pointer
+rather than a budget, and neither has been made.
+
+Three units still miss setup in the same runs, on paths whose ports keep the
+unit row: brl_tm_sched by 103 ps from ``cfg`` through the DWRR selection to
+``boost_q``, brl_tm_admit by 249 ps from ``cfg`` to ``cells_used_q``, and
+brl_tm_csr by 82 ps from ``adm_csr_occ_data`` to its configuration
+registers. This is logic deeper than the unit row allows rather than a fault
+of the budgets.

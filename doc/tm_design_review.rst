@@ -149,6 +149,48 @@ yet is also listed under the README's known issues.
      - ``make synth BLOCK=tm BUILD=small`` (not yet run with these
        constraints) and ``make synth BLOCK=tm BUILD=small UNIT=brl_tm_egress``
        (``out_tready`` and the 295 output bits of ``out_t*`` on the block
-       row, where all 636 ports were on the unit row). That unit run still
-       fails the new check, on a path through the unit from
-       ``que_port_desc`` to ``egr_sch_pick_ok``.
+       row, where all 636 ports were on the unit row). Its path from
+       ``que_port_desc`` to ``egr_sch_pick_ok`` is row 11.
+   * - 11
+     - Found by the port budget check of ``make synth``. ``brl_tm_egress``
+       took the unit row on ``que_port_desc`` and ``sch_egr_flight_beats``
+       (1,100 ps in) and on ``egr_sch_pick_ok`` (1,650 ps out), which its pick
+       window sums join with no flop between. The budgets left the sums
+       2,450 - 1,100 - 1,650 = -300 ps, and ``make synth BLOCK=tm BUILD=small
+       UNIT=brl_tm_egress`` missed setup by 893 ps on that path.
+     - high
+     - The descriptor comes from a register of brl_tm_queue and the flight
+       count from one of brl_tm_sched, and the scheduler's pick takes
+       ``egr_sch_pick_ok`` into its registers. The path gets a row on each
+       side and is split five ways: 350 ps in the source, 300 ps of wire,
+       725 ps in the egress, 300 ps of wire and 775 ps in the scheduler.
+     - ``make synth BLOCK=tm BUILD=small UNIT=brl_tm_egress`` (+132 ps from
+       ``que_port_desc`` to ``egr_sch_pick_ok``, the unit's worst setup
+       slack, and 725 ps left by the budgets) and ``make synth BLOCK=tm
+       BUILD=small UNIT=brl_tm_sched`` (+124 ps from ``egr_sch_pick_ok``,
+       timed on its netlist). No unit of the traffic manager has been laid
+       out.
+   * - 12
+     - Found by the port budget check of ``make synth``. The round-robin
+       picks of brl_tm_queue (enqueue and dequeue) and of brl_tm_admit
+       (admission requests and releases) answer a valid with a ready in the
+       same clock, and the unit row left each of them -300 ps. ``make synth
+       BLOCK=tm BUILD=small`` missed setup by 933 ps in ``UNIT=brl_tm_queue``
+       (``sch_que_deq_valid`` to ``que_sch_deq_ready``) and by 910 ps in
+       ``UNIT=brl_tm_admit`` (``ing_adm_rel_valid`` to
+       ``adm_ing_rel_ready``).
+     - high
+     - Every valid leaves a flop, and the ingress, the egress or the
+       scheduler takes the ready into its flops. The enqueue, request and
+       release handshakes take the split of row 11. The scheduler's pick is
+       deeper behind ``que_sch_deq_ready``, so the dequeue gets 225 ps in the
+       scheduler, 300 ps of wire, 725 ps in the queue, 300 ps of wire and
+       900 ps in the scheduler.
+     - ``make synth BLOCK=tm BUILD=small`` with ``UNIT=brl_tm_queue`` (+92 ps
+       on the dequeue, the unit's worst setup slack), ``UNIT=brl_tm_admit``
+       (+115 ps on the releases), ``UNIT=brl_tm_sched``,
+       ``UNIT=brl_tm_ingress`` and ``UNIT=brl_tm_egress``, all passing the
+       budget check. brl_tm_buf answers the ingress writes and frees and the
+       egress reads the same way, and ``make synth BLOCK=tm BUILD=small
+       UNIT=brl_tm_buf`` still fails the check on them (Barite-TM notes,
+       "Area and timing", and the README's known issues).
