@@ -184,8 +184,8 @@ gives the worst slack, the largest memory and the summed time of those runs.
 
 | Unit | Cells | Macros | Area (um²) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Ports | Peak memory | Wall time | Result |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| brl_slot_arb | 239 | 0 | 20 | +177.8 | +21.7 | +313.5 | +22.8 | 0 | 137 | 1.9 GB | 23 min | pass |
-| brl_key | 4,947 | 1 | 3,452 | -1,296.2 | +15.1 | -1,199.8 | +2.4 | 0 | 974 | 5.6 GB | 108 min | miss, port budget of one boundary (known issues) |
+| brl_slot_arb | 241 | 0 | 20 | +43.4 | +33.9 | +130.1 | +24.8 | 0 | 137 | 1.1 GB | 5 min | pass |
+| brl_key | 5,063 | 1 | 3,460 | +8.8 | +29.0 | +85.4 | -0.3 | 0 | 974 | 3.8 GB | 22 min | miss, hold at BC (known issues) |
 | brl_cmd | | 0 | | | | | | | 1,520 | | | not run to the end |
 | brl_alloc | | 9 | | | | | | | 572 | | | not run |
 | brl_lpm_upd | | 0 | | | | | | | 5,370 | | | not run |
@@ -194,15 +194,15 @@ gives the worst slack, the largest memory and the summed time of those runs.
 | brl_acl_probe | | 48 | | | | | | | 3,963 | | | not run |
 | whole build | | | | | | | | | | | | not run |
 
-brl_slot_arb and brl_key were laid out from the logic of release 1.0 with
-these port budgets, whose delays refer to the clock pin of the register at
-the median of each unit's clock tree. brl_key's figures hold for that logic
-only, because brl_key (like brl_alloc) depends on the lookup latency. After
-clock-tree synthesis brl_key had 67 hold endpoints, which the repair fixed
-with 111 buffers, and its routed hold at BC is +2.4 ps (it was -4.0). Its
-setup miss comes from a budget error on the boundary with brl_slot_arb, which
-is under the known issues. brl_cmd's run with
-these constraints was stopped in routing to keep two layouts on the machine.
+brl_slot_arb and brl_key were laid out from the current sources with these
+port budgets, whose delays refer to the clock pin of the register at the
+median of each unit's clock tree. The intake path between the two units has
+a budget split of its own ("Ports and constraints" in the microarchitecture
+notes). brl_key meets setup at both corners and misses hold at BC by 0.3 ps
+inside the unit, which is under the known issues. Its first run with these
+budgets gave +89.0 ps of setup at WC and -5.2 ps of hold at BC on the same
+hold path, and the figures above are from its second run. brl_cmd was last
+laid out with an earlier set of budgets, and that run was stopped in routing.
 The other units were not laid out with these constraints, so their rows and
 the whole-build row are empty, and the whole-build step has not yet run on
 `brl_top`. The figures of release 1.0 came from earlier sources and
@@ -406,19 +406,39 @@ gives the reason. The traffic manager's entries come first.
   is now 73K. The budgets are area figures that no
   function or timing depends on, and the microarchitecture notes break them
   down under "ACL engine and probe".
-- Release 1.1 is not made, because no unit but brl_slot_arb has been laid out
-  with the new port budgets, and the whole small build has not been laid out
+- Release 1.1 is not made, because only brl_slot_arb (pass) and brl_key
+  (hold miss above) have been laid out with the current port budgets, and the
+  whole small build has not been laid out
   from its hardened units. `make pnr BUILD=small` now hardens every unit and
   then lays out `brl_top` from their abstracts. A trial of that step with
   brl_slot_arb hardened stopped in macro placement, because a block pin that
   the pin settings put on M6 is off the top level's track grid, and its
   timing showed the hardened block's WC delay at BC as well. Both are open
   (microarchitecture notes, "Physical design").
-- brl_key, laid out on the release 1.0 logic with the new port budgets, now
-  passes hold at BC (+2.4 ps) but misses setup by 1,296 ps on a path from
-  `arb_key_bubble` through the unit to `key_arb_intake_busy`, because both
-  ports got the budget of a path that starts and ends at a flop. A separate
-  budget for that boundary is the fix, and it is not made.
+- brl_key, laid out from the current sources with the split budgets of its
+  intake (`make pnr BUILD=small UNIT=brl_key`), meets setup at both corners
+  (+8.8 ps at WC, from the intake register to `key_pipe_intake`) and misses
+  hold at BC by 0.3 ps, from a read register of its result FIFO to the
+  address of its 256x256 macro, whose hold time is 50 ps. The hold repair
+  after clock-tree synthesis keeps a 20 ps margin on estimated wires, and the
+  routed wires leave this path just short of it. It is the best of two runs,
+  and it is not fixed.
+- brl_tm_buf answers the ingress writes and frees and the egress reads with
+  grants and a cell pointer that are combinational from the valids and
+  access words, so `make synth BLOCK=tm BUILD=small UNIT=brl_tm_buf` fails
+  its port budget check (1,257 ps of logic from `ing_buf_wr_valid` to
+  `buf_ing_wr_ptr`, -1,557 ps of setup). Budget splits would leave each share
+  35 ps to 85 ps, so a register on the buffer's grants and pointer is
+  expected to be the fix, and it is not made. The unit has never been laid
+  out alone, and the whole traffic manager meets timing in `make synth
+  BLOCK=tm BUILD=small`.
+- Units synthesized alone miss setup on logic deeper than their port budgets
+  allow: `make synth BUILD=small UNIT=brl_lpm_upd` by 180 ps (from
+  `lpmupd_key_walk` to `lpmupd_arb_node`), and with `BLOCK=tm` brl_tm_sched
+  by 103 ps (`cfg` to `boost_q`), brl_tm_admit by 249 ps (`cfg` to
+  `cells_used_q`) and brl_tm_csr by 82 ps (`adm_csr_occ_data` to its
+  configuration registers). The whole builds meet timing in `make synth`,
+  and these are budget misses of the units alone, not fixed.
 - The layouts of brl_acl_upd and brl_acl_probe did not finish in two runs
   each, because a run took longer than the machine could give it beside the
   other work. Both ran with about 30,000 ports between them and an 80 um pin
