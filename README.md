@@ -437,7 +437,9 @@ gives the reason. The traffic manager's entries come first.
   `lpmupd_key_walk` to `lpmupd_arb_node`), and with `BLOCK=tm` brl_tm_sched
   by 103 ps (`cfg` to `boost_q`), brl_tm_admit by 249 ps (`cfg` to
   `cells_used_q`) and brl_tm_csr by 82 ps (`adm_csr_occ_data` to its
-  configuration registers). The whole builds meet timing in `make synth`,
+  configuration registers). Units synthesized alone also show -8 ps to
+  -23 ps of reset removal at their `rst_n` port, with an ideal clock and no
+  buffering of the reset tree. The whole builds meet timing in `make synth`,
   and these are budget misses of the units alone, not fixed.
 - The layouts of brl_acl_upd and brl_acl_probe did not finish in two runs
   each, because a run took longer than the machine could give it beside the
