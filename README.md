@@ -464,7 +464,7 @@ gives the reason. The traffic manager's entries come first.
   input registers. The budget is an area figure that no function or timing
   depends on.
 - The large build's simulations run below the 20,000 clocks per second aimed
-  at when the machine is loaded (`route_random` at 18,753 in the last run of
+  at when the machine is loaded (`route_random` at 18,118 in the last run of
   `.ci/run`, `perf_route_mix` at 16,742). It is a figure of the testbench's
   speed on a busy machine, and no result depends on it.
 - The unit port budgets refer to the clock pin of the register at the middle
