@@ -488,10 +488,11 @@ value breaks any of the rules below. A refused write answers SLVERR, sets
 * S below zero. S is computed with the new value by the formula under
   `Pools`_, so that each MIN, R and HR counts as the larger of its configured
   value and the cells that it holds when the write is checked. S may be 0
-  exactly. The check starts from the shared pool size that the decisions use
-  (``SHARED_POOL``), which can trail a release by up to 100 clocks, so under
-  traffic it may refuse a write that the newest counts would allow. With the
-  block idle for 100 clocks it is exact.
+  exactly. The check is one pass over the counts of every queue and pair,
+  which starts after the write's address and data have been taken, and after
+  reset once the counters have been cleared, so it never uses a shared pool
+  size summed before the write. An admission or release during the pass may
+  or may not count. With the block idle during the check it is exact.
 
 For example, in the small build with every class lossy and idle, ``CLASS_MIN``
 of 64 for classes 0 to 7 gives S = 2,048 - 32 * 64 = 0 and is accepted, and 65
@@ -504,9 +505,10 @@ removes the class's 4 * MIN.
 Applying a configuration
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-A write of ``CLASS_*`` or ``XON_OFFSET`` that is accepted is answered once it
-applies everywhere, at most 150 clocks after both its address and data have
-been taken. Every admission decision for a request accepted after the response,
+A write of ``CLASS_*`` or ``XON_OFFSET`` is answered at most 150 clocks after
+both its address and data have been taken, also when they are taken right
+after reset. One that is accepted is answered once it applies everywhere.
+Every admission decision for a request accepted after the response,
 and every ``xoff`` from the clock after the response, uses the new value.
 Decisions and ``xoff`` during the write may use the old or the new value. A
 write of any other register takes effect in the clock in which its response is
@@ -520,7 +522,7 @@ the shared pool was fuller than the new S, and then a reserve is honoured only
 once those shared cells drain.
 
 The shared pool size that the decisions use is recomputed at least every 50
-clocks. A release of cells that a shrunk reserve still held therefore grows S
+clocks, whatever the register traffic. A release of cells that a shrunk reserve still held therefore grows S
 up to 100 clocks later, never earlier.
 
 Statistics counters
@@ -594,6 +596,6 @@ highest count right after some admission. ``CONTROL[17]`` sets them to zero,
 and they then follow the admissions after the clear. After reset and after a
 drain, every ``*_OCC``, ``PAIR_HEADROOM``, ``SHARED_USED`` and ``CELLS_USED``
 reads zero. ``SHARED_POOL`` reads zero after reset until the counters have
-been cleared and first summed, at most 100 clocks, and then the buffer less the
-configured reserves. No packet is admitted in that time, because the free
+been cleared and first summed, at most 100 clocks whatever the register
+traffic, and then the buffer less the configured reserves. No packet is admitted in that time, because the free
 lists take longer to fill.
