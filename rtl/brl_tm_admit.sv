@@ -5,7 +5,8 @@
 // writes of the clock before forwarded. A background sweep adds up the reserves
 // into the shared pool size S, and a level kept per ingress pair lets xoff be
 // evaluated for every pair in every clock with one compare against its class
-// threshold.
+// threshold. A class write is checked by summing S with its new configuration
+// over one pass of the same sweep, after which the CSR applies it.
 module brl_tm_admit
   import brl_tm_pkg::*;
 (
@@ -30,7 +31,15 @@ module brl_tm_admit
     input  logic                                          csr_adm_occ_read,
     input  logic        [OCC_ADDR_W-1:0]                  csr_adm_occ_addr,
     output logic        [OCC_DATA_W-1:0]                  adm_csr_occ_data,
-    input  logic                                          csr_adm_peak_clear
+    input  logic                                          csr_adm_peak_clear,
+    input  logic                                          csr_adm_check,
+    input  logic        [   CLASS_W-1:0]                  csr_adm_check_class,
+    // Only the mode and the three reserves enter S
+    // verilator lint_off UNUSEDSIGNAL
+    input  class_cfg_t                                    csr_adm_check_cfg,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                                          adm_csr_check_done,
+    output logic                                          adm_csr_check_fits
 );
 
   localparam int NUM_PAIRS = NUM_PORTS * NUM_CLASSES;
@@ -63,6 +72,23 @@ module brl_tm_admit
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic signed [LEVEL_W-1:0] level_t;
   typedef logic [QUEUE_W-1:0] index_t;
+  typedef logic [SUM_W-1:0] sum_t;
+  typedef logic signed [SUM_W:0] room_t;
+
+  // Cells of MIN, R and HR, as a class configures them or as one queue and
+  // the pair of the same index hold them
+  typedef struct packed {
+    count_t min;
+    count_t reserve;
+    count_t headroom;
+  } reserve_t;
+
+  typedef enum logic [1:0] {
+    CHECK_IDLE,
+    CHECK_WAIT,
+    CHECK_RUN,
+    CHECK_DONE
+  } check_state_e;
 
   function automatic level_t level_of(input count_t value);
     return level_t'({1'b0, value});
@@ -88,6 +114,20 @@ module brl_tm_admit
     return first > second ? first : second;
   endfunction
 
+  // The cells of a class's three reserves that count in S for its mode
+  function automatic reserve_t reserve_of(input logic lossless, input reserve_t cells);
+    reserve_t result;
+    result.min = lossless ? '0 : cells.min;
+    result.reserve = lossless ? cells.reserve : '0;
+    result.headroom = lossless ? cells.headroom : '0;
+    return result;
+  endfunction
+
+  function automatic sum_t terms_of(input reserve_t configured, input reserve_t held);
+    return sum_t'(larger(configured.min, held.min)) +
+        sum_t'(larger(configured.reserve, held.reserve)) +
+        sum_t'(larger(configured.headroom, held.headroom));
+  endfunction
 
   function automatic queue_count_t queue_less(input queue_count_t admitted,
                                               input queue_count_t released);
@@ -246,6 +286,7 @@ module brl_tm_admit
 
   // Sweep of the reserves, and occupancy reads
   index_t                                sweep_index_q;
+  logic                                  sweep_issue;
   index_t                                scan_index;
   logic                                  scan_sweep_q;
   logic                                  scan_last_q;
@@ -265,14 +306,32 @@ module brl_tm_admit
   pair_count_t                           sweep_pair_count_q;
   logic                                  sum_valid_q;
   logic                                  sum_last_q;
-  logic         [             SUM_W-1:0] sum_terms_q;
-  logic         [             SUM_W-1:0] sum_q;
-  logic         [             SUM_W-1:0] sum_total;
-  logic         [             SUM_W-1:0] sweep_terms;
+  sum_t                                  sum_terms_q;
+  sum_t                                  sum_q;
+  sum_t                                  sum_total;
+  sum_t                                  sweep_terms;
   logic         [           CLASS_W-1:0] sweep_class;
-  count_t                                sweep_min;
-  count_t                                sweep_reserve;
-  count_t                                sweep_headroom;
+  reserve_t                              sweep_reserve;
+  reserve_t                              sweep_held;
+
+  // Configuration check
+  check_state_e                          check_state_q;
+  // The alphas and the strict bit play no part in S
+  // verilator lint_off UNUSEDSIGNAL
+  class_cfg_t                            scan_check_config;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                  sweep_check_lossless_q;
+  reserve_t                              sweep_check_cells_q;
+  sum_t                                  check_terms;
+  sum_t                                  sum_check_terms_q;
+  logic                                  sum_check_match_q;
+  sum_t                                  sum_check_term;
+  logic                                  check_first;
+  logic                                  check_last;
+  room_t                                 check_room_q;
+  room_t                                 check_left;
+  logic                                  check_done_q;
+  logic                                  check_fits_q;
 
   // High-water marks read by the CSR
   count_t                                queue_peak_occ;
@@ -796,7 +855,15 @@ module brl_tm_admit
 
   // Counter scan
   // The sweep reads one queue and one pair per clock. An occupancy read takes
-  // the scan RAMs for one clock, and the sweep waits.
+  // the scan RAMs for one clock, and the sweep waits. A check also holds the
+  // sweep for one clock after its pass, in the scan stage of entry 31, so
+  // that the next entry 0 reaches the sweep stage in the clock after done,
+  // with the configuration that the CSR applies on done. The CSR issues a
+  // read at most one clock in four, so a pass takes at most 32 + 11 + 1 = 44
+  // clocks, and the first S after reset is registered within 78 clocks (32
+  // clocks of RAM clear, a pass of 43 and 3 of pipeline).
+  assign sweep_issue = init_done_q && !csr_adm_occ_read &&
+      !(check_state_q == CHECK_RUN && scan_sweep_q && scan_last_q);
   assign scan_index = csr_adm_occ_read ? csr_adm_occ_addr[QUEUE_W-1:0] : sweep_index_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -804,8 +871,8 @@ module brl_tm_admit
       sweep_index_q <= '0;
       scan_sweep_q  <= 1'b0;
     end else begin
-      scan_sweep_q <= init_done_q && !csr_adm_occ_read;
-      if (init_done_q && !csr_adm_occ_read) begin
+      scan_sweep_q <= sweep_issue;
+      if (sweep_issue) begin
         sweep_index_q <= sweep_index_q + 1'b1;
       end
     end
@@ -824,9 +891,10 @@ module brl_tm_admit
   assign scan_pair  = pair_less(scan_pair_admitted, scan_pair_released);
 
   // Shared pool sweep
-  // Every term max(configured, held) only falls between configuration writes,
-  // so the sum of one pass is never below the reserves at its end. A pass
-  // counts only if it started after the counter RAMs were cleared.
+  // Every term max(configured, held) only falls while the configuration
+  // holds, and a class write applies between two passes, so the sum of a pass
+  // is never below the reserves at its end. A pass counts only if it started
+  // after the counter RAMs were cleared.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sweep_valid_q <= 1'b0;
@@ -858,20 +926,105 @@ module brl_tm_admit
   end
 
   assign sweep_class = sweep_pair_q[CLASS_W-1:0];
-  assign sweep_min = cfg.class_cfg[sweep_class].lossless ? '0 :
+  assign sweep_reserve.min = cfg.class_cfg[sweep_class].lossless ? '0 :
       cfg.class_cfg[sweep_class].min_cells;
-  assign sweep_reserve = cfg.class_cfg[sweep_class].lossless ?
+  assign sweep_reserve.reserve = cfg.class_cfg[sweep_class].lossless ?
       cfg.class_cfg[sweep_class].reserve_cells : '0;
-  assign sweep_headroom = cfg.class_cfg[sweep_class].lossless ?
+  assign sweep_reserve.headroom = cfg.class_cfg[sweep_class].lossless ?
       cfg.class_cfg[sweep_class].headroom_cells : '0;
-  assign sweep_terms = SUM_W'(larger(
-      sweep_min, sweep_queue_min_q
-  )) + SUM_W'(larger(
-      sweep_reserve, sweep_pair_count_q.reserve
-  )) + SUM_W'(larger(
-      sweep_headroom, sweep_pair_count_q.headroom
-  ));
+  assign sweep_held = '{
+          min: sweep_queue_min_q,
+          reserve: sweep_pair_count_q.reserve,
+          headroom: sweep_pair_count_q.headroom
+      };
+  assign sweep_terms = terms_of(sweep_reserve, sweep_held);
   assign sum_total = sum_q + sum_terms_q;
+
+  // Configuration check
+  // The CSR holds csr_adm_check, the class and its new configuration until
+  // done. Over the first pass that reaches the sweep stage at entry 0 after
+  // the check was raised, we add up the terms with that configuration in
+  // place of the class's own, as the room left in the buffer. Entries 0 to 30
+  // are taken in the sum stage, from the regular terms or from candidate
+  // terms registered beside them. Entry 31 is decided in its sweep stage, so
+  // that done comes in the clock after it, and its configured terms are
+  // those of the last class. The configured terms are registered in the scan
+  // stage, which keeps the configuration ports off the adders.
+  assign scan_check_config = scan_last_q && csr_adm_check_class != CLASS_W'(NUM_CLASSES - 1) ?
+      cfg.class_cfg[NUM_CLASSES-1] : csr_adm_check_cfg;
+
+  always_ff @(posedge clk) begin
+    sweep_check_lossless_q <= scan_check_config.lossless;
+    sweep_check_cells_q <= '{
+        min: scan_check_config.min_cells,
+        reserve: scan_check_config.reserve_cells,
+        headroom: scan_check_config.headroom_cells
+    };
+  end
+
+  assign check_terms = terms_of(
+      reserve_of(sweep_check_lossless_q, sweep_check_cells_q), sweep_held
+  );
+
+  always_ff @(posedge clk) begin
+    sum_check_terms_q <= check_terms;
+    sum_check_match_q <= sweep_class == csr_adm_check_class;
+  end
+
+  assign sum_check_term = sum_check_match_q ? sum_check_terms_q : sum_terms_q;
+  assign check_first = check_state_q == CHECK_WAIT && sweep_valid_q && sweep_pair_q == '0;
+  assign check_last = check_state_q == CHECK_RUN && sweep_valid_q && sweep_last_q;
+
+  // Entry 30 is still in the sum stage unless a read held the sweep between
+  // the two
+  assign check_left = check_room_q - room_t'({1'b0, sum_valid_q ? sum_check_term : '0}) -
+      room_t'({1'b0, check_terms});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_state_q <= CHECK_IDLE;
+      check_done_q  <= 1'b0;
+      check_fits_q  <= 1'b0;
+    end else begin
+      check_done_q <= check_last;
+      if (check_last) begin
+        check_fits_q <= !check_left[SUM_W];
+      end
+      case (check_state_q)
+        CHECK_IDLE: begin
+          if (csr_adm_check) begin
+            check_state_q <= CHECK_WAIT;
+          end
+        end
+        CHECK_WAIT: begin
+          if (check_first) begin
+            check_state_q <= CHECK_RUN;
+          end
+        end
+        CHECK_RUN: begin
+          if (check_last) begin
+            check_state_q <= CHECK_DONE;
+          end
+        end
+        default: begin
+          if (!csr_adm_check) begin
+            check_state_q <= CHECK_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (check_first) begin
+      check_room_q <= room_t'(NUM_CELLS);
+    end else if (check_state_q == CHECK_RUN && sum_valid_q) begin
+      check_room_q <= check_room_q - room_t'(sum_check_term);
+    end
+  end
+
+  assign adm_csr_check_done = check_done_q;
+  assign adm_csr_check_fits = check_fits_q;
 
   // High-water marks
   brl_tm_admit_peak #(

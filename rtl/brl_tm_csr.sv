@@ -1,8 +1,9 @@
 // AXI4-Lite registers of Barite-TM: configuration with its checks, statistics
-// counters, sticky errors and the interrupt. A class or xon offset write is
-// checked against the cells that the reserves hold, read from brl_tm_admit,
-// and answered once the admission logic has taken it in. The statistics
-// counters are kept in brl_tm_csr_stats and read back over the register port.
+// counters, sticky errors and the interrupt. brl_tm_admit checks a class
+// write against the cells that the reserves hold over one pass of its sweep,
+// and we apply the write on its answer and respond once the admission logic
+// has taken it in. The statistics counters are kept in brl_tm_csr_stats and
+// read back over the register port.
 module brl_tm_csr
   import brl_tm_pkg::*;
 (
@@ -44,23 +45,28 @@ module brl_tm_csr
     input desc_t                                  que_csr_enq_desc,
     // verilator lint_on UNUSEDSIGNAL
 
-    output logic                  csr_adm_occ_read,
-    output logic [OCC_ADDR_W-1:0] csr_adm_occ_addr,
-    input  logic [OCC_DATA_W-1:0] adm_csr_occ_data,
-    output logic                  csr_adm_peak_clear
+    output logic                        csr_adm_occ_read,
+    output logic       [OCC_ADDR_W-1:0] csr_adm_occ_addr,
+    input  logic       [OCC_DATA_W-1:0] adm_csr_occ_data,
+    output logic                        csr_adm_peak_clear,
+    output logic                        csr_adm_check,
+    output logic       [   CLASS_W-1:0] csr_adm_check_class,
+    output class_cfg_t                  csr_adm_check_cfg,
+    input  logic                        adm_csr_check_done,
+    input  logic                        adm_csr_check_fits
 );
 
   localparam int NUM_PAIRS = NUM_PORTS * NUM_CLASSES;
   localparam int WORD_W = AXIL_ADDR_W - 2;
   localparam int COUNTER_W = 32;
   localparam int FIELD_W = 16;
-  localparam int CHECK_READS = 1 + 3 * NUM_PORTS;
-  localparam int CHECK_W = $clog2(CHECK_READS + 1);
-  localparam int POOL_W = CELL_COUNT_W + 6;
-  // Clocks from applying a class or xon offset write to its response. They
-  // cover two passes of the admission unit's reserve sweep, with a register
-  // read taking every fourth clock of the sweep, and its pipeline.
-  localparam int SETTLE_CLOCKS = 120;
+  // Clocks from applying a class or xon offset write to its response. A class
+  // write applies in the clock of done, D. The next pass issues entry 0 in
+  // D - 1 and, with reads holding every fourth clock from D + 2, entry 31 by
+  // D + 40, so S, the thresholds and xoff follow by D + 46, the clock after
+  // the response. An xon offset needs only the pair refreshes of one pass,
+  // which end 2 clocks earlier.
+  localparam int SETTLE_CLOCKS = 44;
   localparam int SETTLE_W = $clog2(SETTLE_CLOCKS + 1);
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
@@ -98,19 +104,11 @@ module brl_tm_csr
   localparam int CLASS_REG_RESERVE = 2;
   localparam int CLASS_REG_HEADROOM = 3;
 
-  // Occupancy words read by the check
-  localparam logic [OCC_ADDR_W-1:0] OCC_QUEUE = 8'h00;
-  localparam logic [OCC_ADDR_W-1:0] OCC_PAIR = 8'h40;
-  localparam logic [OCC_ADDR_W-1:0] OCC_PAIR_HEADROOM = 8'h60;
-  localparam logic [OCC_ADDR_W-1:0] OCC_SHARED_POOL = 8'hA0;
-
   // Error bits
   localparam int ERROR_LOSSLESS = 0;
   localparam int ERROR_REFUSED = 1;
   localparam int ERROR_SATURATED = 2;
   localparam int NUM_ERRORS = 3;
-
-  typedef logic signed [POOL_W-1:0] pool_t;
 
   typedef enum logic [2:0] {
     WRITE_IDLE,
@@ -126,15 +124,6 @@ module brl_tm_csr
     READ_CAPTURE,
     READ_RESPONSE
   } read_state_e;
-
-  function automatic pool_t pool_of(input logic [CELL_COUNT_W-1:0] value);
-    return pool_t'({1'b0, value});
-  endfunction
-
-  function automatic logic [CELL_COUNT_W-1:0] larger(input logic [CELL_COUNT_W-1:0] first,
-                                                     input logic [CELL_COUNT_W-1:0] second);
-    return first > second ? first : second;
-  endfunction
 
   // Configuration
   cfg_t                             config_q;
@@ -172,19 +161,10 @@ module brl_tm_csr
   logic                             refused_now;
 
   // Configuration check
+  logic                             check_q;
   class_cfg_t                       check_new_q;
   logic         [      CLASS_W-1:0] check_class_q;
-  logic         [      CHECK_W-1:0] check_issue_q;
-  logic         [      CHECK_W-1:0] check_take_q;
-  logic                             check_take_valid_q;
-  pool_t                            check_pool_q;
-  pool_t                            check_term;
-  logic         [ CELL_COUNT_W-1:0] check_held;
-  logic         [ CELL_COUNT_W-1:0] check_old_value;
-  logic         [ CELL_COUNT_W-1:0] check_new_value;
-  logic         [   OCC_ADDR_W-1:0] check_occ_addr;
   logic         [     SETTLE_W-1:0] settle_q;
-  logic                             old_lossless;
 
   // Read channel
   read_state_e                      read_state_q;
@@ -340,6 +320,7 @@ module brl_tm_csr
       config_q.egress_enable <= '1;
       irq_mask_q <= '0;
       settle_q <= '0;
+      check_q <= 1'b0;
       check_class_q <= '0;
       check_new_q <= '0;
     end else begin
@@ -360,6 +341,7 @@ module brl_tm_csr
               end else begin
                 write_state_q <= WRITE_CHECK;
                 bvalid_q <= 1'b0;
+                check_q <= 1'b1;
                 check_class_q <= write_class;
                 check_new_q <= write_class_cfg;
               end
@@ -396,15 +378,16 @@ module brl_tm_csr
           end
         end
         WRITE_CHECK: begin
-          if (check_take_valid_q && check_take_q == CHECK_W'(CHECK_READS - 1)) begin
-            if (check_pool_q - check_term < 0) begin
-              write_state_q <= WRITE_RESPONSE;
-              bvalid_q <= 1'b1;
-              bresp_q <= RESP_SLVERR;
-            end else begin
+          if (adm_csr_check_done) begin
+            check_q <= 1'b0;
+            if (adm_csr_check_fits) begin
               config_q.class_cfg[check_class_q] <= check_new_q;
               write_state_q <= WRITE_SETTLE;
               settle_q <= SETTLE_W'(SETTLE_CLOCKS);
+            end else begin
+              write_state_q <= WRITE_RESPONSE;
+              bvalid_q <= 1'b1;
+              bresp_q <= RESP_SLVERR;
             end
           end
         end
@@ -435,81 +418,22 @@ module brl_tm_csr
   assign peak_clear = write_apply && aw_word_q == REG_CONTROL && write_value[17];
   assign csr_adm_peak_clear = peak_clear;
 
-  assign old_lossless = config_q.class_cfg[check_class_q].lossless;
-
-  // Shared pool check
-  // Read 0 is S, then the MIN cells of the class's four queues, the reserve
-  // cells of its four pairs and their headroom cells. Each entry moves S by
-  // max(old', held) - max(new', held).
-  always_comb begin
-    check_occ_addr = OCC_SHARED_POOL;
-    if (check_issue_q != '0) begin
-      automatic logic [ PORT_W-1:0] port = PORT_W'(check_issue_q - CHECK_W'(1));
-      automatic logic [QUEUE_W-1:0] index = {port, check_class_q};
-      if (check_issue_q <= CHECK_W'(NUM_PORTS)) begin
-        check_occ_addr = OCC_QUEUE | OCC_ADDR_W'(index);
-      end else if (check_issue_q <= CHECK_W'(2 * NUM_PORTS)) begin
-        check_occ_addr = OCC_PAIR | OCC_ADDR_W'(index);
-      end else begin
-        check_occ_addr = OCC_PAIR_HEADROOM | OCC_ADDR_W'(index);
-      end
-    end
-  end
-
-  always_comb begin
-    check_held = CELL_COUNT_W'(adm_csr_occ_data[FIELD_W-1:0]);
-    if (check_take_q <= CHECK_W'(NUM_PORTS)) begin
-      check_old_value = old_lossless ? '0 : config_q.class_cfg[check_class_q].min_cells;
-      check_new_value = check_new_q.lossless ? '0 : check_new_q.min_cells;
-    end else if (check_take_q <= CHECK_W'(2 * NUM_PORTS)) begin
-      check_old_value = old_lossless ? config_q.class_cfg[check_class_q].reserve_cells : '0;
-      check_new_value = check_new_q.lossless ? check_new_q.reserve_cells : '0;
-    end else begin
-      check_old_value = old_lossless ? config_q.class_cfg[check_class_q].headroom_cells : '0;
-      check_new_value = check_new_q.lossless ? check_new_q.headroom_cells : '0;
-    end
-    check_term = pool_of(larger(check_new_value, check_held)) -
-        pool_of(larger(check_old_value, check_held));
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      check_issue_q <= '0;
-      check_take_q <= '0;
-      check_take_valid_q <= 1'b0;
-      check_pool_q <= '0;
-    end else begin
-      check_take_valid_q <= 1'b0;
-      if (write_state_q == WRITE_CHECK && check_issue_q != CHECK_W'(CHECK_READS)) begin
-        check_issue_q <= check_issue_q + 1'b1;
-        check_take_valid_q <= 1'b1;
-        check_take_q <= check_issue_q;
-      end
-      if (write_state_q != WRITE_CHECK) begin
-        check_issue_q <= '0;
-      end
-      if (check_take_valid_q) begin
-        if (check_take_q == '0) begin
-          check_pool_q <= pool_of(CELL_COUNT_W'(adm_csr_occ_data));
-        end else begin
-          check_pool_q <= check_pool_q - check_term;
-        end
-      end
-    end
-  end
+  // Class write check
+  assign csr_adm_check = check_q;
+  assign csr_adm_check_class = check_class_q;
+  assign csr_adm_check_cfg = check_new_q;
 
   // Read channel
   // A read takes the occupancy port in READ_ISSUE, so a class write check
   // never starts while a read is being issued, and no read is taken while a
-  // check runs.
+  // check runs, which keeps the check's pass free of read holds.
   assign s_axil_arready = axil_run_q && read_state_q == READ_IDLE && write_state_q != WRITE_CHECK &&
       write_state_q != WRITE_MERGE && !write_go;
   assign read_is_occ = ar_word_q >= REG_OCC_BASE && ar_word_q < REG_OCC_BASE + WORD_W'(OCC_WORDS);
   assign read_occ_issue = read_state_q == READ_ISSUE && read_is_occ;
 
-  assign csr_adm_occ_read = read_occ_issue || (write_state_q == WRITE_CHECK &&
-                                                check_issue_q != CHECK_W'(CHECK_READS));
-  assign csr_adm_occ_addr = read_occ_issue ? OCC_ADDR_W'(ar_word_q - REG_OCC_BASE) : check_occ_addr;
+  assign csr_adm_occ_read = read_occ_issue;
+  assign csr_adm_occ_addr = OCC_ADDR_W'(ar_word_q - REG_OCC_BASE);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -645,8 +569,7 @@ module brl_tm_csr
                                      (aw_word_q == REG_XON_OFFSET &&
                                       (write_value[FIELD_W-1:0] > FIELD_W'(NUM_CELLS) ||
                                        write_lossless_check)))) ||
-      (write_state_q == WRITE_CHECK && check_take_valid_q &&
-       check_take_q == CHECK_W'(CHECK_READS - 1) && check_pool_q - check_term < 0);
+      (write_state_q == WRITE_CHECK && adm_csr_check_done && !adm_csr_check_fits);
 
   // Statistics counters
   brl_tm_csr_stats #(

@@ -112,6 +112,11 @@ module brl_tm_top
   logic        [OCC_ADDR_W-1:0]                  csr_adm_occ_addr;
   logic        [OCC_DATA_W-1:0]                  adm_csr_occ_data;
   logic                                          csr_adm_peak_clear;
+  logic                                          csr_adm_check;
+  logic        [   CLASS_W-1:0]                  csr_adm_check_class;
+  class_cfg_t                                    csr_adm_check_cfg;
+  logic                                          adm_csr_check_done;
+  logic                                          adm_csr_check_fits;
 
   brl_rst_sync u_rst_sync (
       .clk       (clk),
@@ -160,25 +165,30 @@ module brl_tm_top
 
   // Admission and PFC
   brl_tm_admit u_admit (
-      .clk               (clk),
-      .rst_n             (rst_sync_n),
-      .cfg               (cfg),
-      .ing_adm_req_valid (ing_adm_req_valid),
-      .ing_adm_req       (ing_adm_req),
-      .adm_ing_req_ready (adm_ing_req_ready),
-      .adm_ing_resp_valid(adm_ing_resp_valid),
-      .adm_ing_resp      (adm_ing_resp),
-      .ing_adm_rel_valid (ing_adm_rel_valid),
-      .ing_adm_rel       (ing_adm_rel),
-      .adm_ing_rel_ready (adm_ing_rel_ready),
-      .egr_adm_rel_valid (egr_adm_rel_valid),
-      .egr_adm_rel       (egr_adm_rel),
-      .adm_egr_rel_ready (adm_egr_rel_ready),
-      .xoff              (xoff),
-      .csr_adm_occ_read  (csr_adm_occ_read),
-      .csr_adm_occ_addr  (csr_adm_occ_addr),
-      .adm_csr_occ_data  (adm_csr_occ_data),
-      .csr_adm_peak_clear(csr_adm_peak_clear)
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .cfg                (cfg),
+      .ing_adm_req_valid  (ing_adm_req_valid),
+      .ing_adm_req        (ing_adm_req),
+      .adm_ing_req_ready  (adm_ing_req_ready),
+      .adm_ing_resp_valid (adm_ing_resp_valid),
+      .adm_ing_resp       (adm_ing_resp),
+      .ing_adm_rel_valid  (ing_adm_rel_valid),
+      .ing_adm_rel        (ing_adm_rel),
+      .adm_ing_rel_ready  (adm_ing_rel_ready),
+      .egr_adm_rel_valid  (egr_adm_rel_valid),
+      .egr_adm_rel        (egr_adm_rel),
+      .adm_egr_rel_ready  (adm_egr_rel_ready),
+      .xoff               (xoff),
+      .csr_adm_occ_read   (csr_adm_occ_read),
+      .csr_adm_occ_addr   (csr_adm_occ_addr),
+      .adm_csr_occ_data   (adm_csr_occ_data),
+      .csr_adm_peak_clear (csr_adm_peak_clear),
+      .csr_adm_check      (csr_adm_check),
+      .csr_adm_check_class(csr_adm_check_class),
+      .csr_adm_check_cfg  (csr_adm_check_cfg),
+      .adm_csr_check_done (adm_csr_check_done),
+      .adm_csr_check_fits (adm_csr_check_fits)
   );
 
   // Shared buffer
@@ -271,37 +281,42 @@ module brl_tm_top
 
   // Registers, counters and interrupt
   brl_tm_csr u_csr (
-      .clk               (clk),
-      .rst_n             (rst_sync_n),
-      .s_axil_awaddr     (s_axil_awaddr),
-      .s_axil_awvalid    (s_axil_awvalid),
-      .s_axil_awready    (s_axil_awready),
-      .s_axil_wdata      (s_axil_wdata),
-      .s_axil_wstrb      (s_axil_wstrb),
-      .s_axil_wvalid     (s_axil_wvalid),
-      .s_axil_wready     (s_axil_wready),
-      .s_axil_bresp      (s_axil_bresp),
-      .s_axil_bvalid     (s_axil_bvalid),
-      .s_axil_bready     (s_axil_bready),
-      .s_axil_araddr     (s_axil_araddr),
-      .s_axil_arvalid    (s_axil_arvalid),
-      .s_axil_arready    (s_axil_arready),
-      .s_axil_rdata      (s_axil_rdata),
-      .s_axil_rresp      (s_axil_rresp),
-      .s_axil_rvalid     (s_axil_rvalid),
-      .s_axil_rready     (s_axil_rready),
-      .irq               (irq),
-      .cfg               (cfg),
-      .buf_init_done     (buf_init_done),
-      .xoff              (xoff),
-      .ing_csr_drop_valid(ing_csr_drop_valid),
-      .ing_csr_drop      (ing_csr_drop),
-      .que_csr_enq_valid (que_csr_enq_valid),
-      .que_csr_enq_desc  (que_csr_enq_desc),
-      .csr_adm_occ_read  (csr_adm_occ_read),
-      .csr_adm_occ_addr  (csr_adm_occ_addr),
-      .adm_csr_occ_data  (adm_csr_occ_data),
-      .csr_adm_peak_clear(csr_adm_peak_clear)
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .s_axil_awaddr      (s_axil_awaddr),
+      .s_axil_awvalid     (s_axil_awvalid),
+      .s_axil_awready     (s_axil_awready),
+      .s_axil_wdata       (s_axil_wdata),
+      .s_axil_wstrb       (s_axil_wstrb),
+      .s_axil_wvalid      (s_axil_wvalid),
+      .s_axil_wready      (s_axil_wready),
+      .s_axil_bresp       (s_axil_bresp),
+      .s_axil_bvalid      (s_axil_bvalid),
+      .s_axil_bready      (s_axil_bready),
+      .s_axil_araddr      (s_axil_araddr),
+      .s_axil_arvalid     (s_axil_arvalid),
+      .s_axil_arready     (s_axil_arready),
+      .s_axil_rdata       (s_axil_rdata),
+      .s_axil_rresp       (s_axil_rresp),
+      .s_axil_rvalid      (s_axil_rvalid),
+      .s_axil_rready      (s_axil_rready),
+      .irq                (irq),
+      .cfg                (cfg),
+      .buf_init_done      (buf_init_done),
+      .xoff               (xoff),
+      .ing_csr_drop_valid (ing_csr_drop_valid),
+      .ing_csr_drop       (ing_csr_drop),
+      .que_csr_enq_valid  (que_csr_enq_valid),
+      .que_csr_enq_desc   (que_csr_enq_desc),
+      .csr_adm_occ_read   (csr_adm_occ_read),
+      .csr_adm_occ_addr   (csr_adm_occ_addr),
+      .adm_csr_occ_data   (adm_csr_occ_data),
+      .csr_adm_peak_clear (csr_adm_peak_clear),
+      .csr_adm_check      (csr_adm_check),
+      .csr_adm_check_class(csr_adm_check_class),
+      .csr_adm_check_cfg  (csr_adm_check_cfg),
+      .adm_csr_check_done (adm_csr_check_done),
+      .adm_csr_check_fits (adm_csr_check_fits)
   );
 
 endmodule
