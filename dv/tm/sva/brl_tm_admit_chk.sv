@@ -19,10 +19,20 @@ module brl_tm_admit_chk
     input logic        [NUM_PORTS-1:0]                  adm_egr_rel_ready,
     input logic        [NUM_PORTS-1:0][NUM_CLASSES-1:0] xoff,
 
+    input logic                     csr_adm_occ_read,
+    input logic                     csr_adm_check,
+    input logic       [CLASS_W-1:0] csr_adm_check_class,
+    input class_cfg_t               csr_adm_check_cfg,
+    input logic                     adm_csr_check_done,
+
     input logic     [CELL_COUNT_W-1:0] shared_used_q,
     input logic     [CELL_COUNT_W-1:0] cells_used_q,
     input logic                        release_valid_q,
-    input release_t                    release_q
+    input release_t                    release_q,
+    input logic                        sweep_valid_q,
+    input logic     [     QUEUE_W-1:0] sweep_pair_q,
+    input logic                        sum_valid_q,
+    input logic                        sum_last_q
 );
 
   localparam int NUM_PAIRS = NUM_PORTS * NUM_CLASSES;
@@ -218,7 +228,54 @@ module brl_tm_admit_chk
     ));
   end
 
+  // Shared pool recompute
+  // Software reads hold the sweep at most one clock in four. A pass then ends
+  // at most 50 clocks after the one before, and the first within 96 clocks of
+  // reset, which with the block's reset synchronizer and the read's own clock
+  // is the 100 of a SHARED_POOL read after reset.
+  localparam int PASS_BOUND = 50;
+  localparam int FIRST_SUM_BOUND = 96;
+
+  logic sum_seen_q;
+  int   sum_clocks_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_seen_q   <= 1'b0;
+      sum_clocks_q <= 0;
+    end else if (sum_valid_q && sum_last_q) begin
+      sum_seen_q   <= 1'b1;
+      sum_clocks_q <= 0;
+    end else begin
+      sum_clocks_q <= sum_clocks_q + 1;
+    end
+  end
+
+  admit_occ_read_spacing :
+  assert property (csr_adm_occ_read |=> !csr_adm_occ_read ##1 !csr_adm_occ_read ##1
+      !csr_adm_occ_read);
+  admit_first_sum_bound :
+  assert property (!sum_seen_q |-> sum_clocks_q < FIRST_SUM_BOUND);
+  admit_pass_bound :
+  assert property (sum_seen_q |-> sum_clocks_q < PASS_BOUND);
+
+  // Class write check
+  // The CSR applies the configuration in the clock of done, so the next pass
+  // must reach the sweep stage at entry 0 no earlier than the clock after.
+  admit_check_held :
+  assert property (csr_adm_check && !adm_csr_check_done |=> csr_adm_check && $stable(
+      csr_adm_check_class
+  ) && $stable(
+      csr_adm_check_cfg
+  ));
+  admit_check_done_pulse :
+  assert property (adm_csr_check_done |-> csr_adm_check ##1 !adm_csr_check_done);
+  admit_check_aligned :
+  assert property (!(adm_csr_check_done && sweep_valid_q && sweep_pair_q == '0));
+
   // Coverage
+  cov_admit_check_under_read :
+  cover property (csr_adm_check && csr_adm_occ_read);
   cov_admit_headroom :
   cover property (adm_ing_resp_valid != '0 && adm_ing_resp[0].admit &&
       adm_ing_resp[0].pool == POOL_HEADROOM);

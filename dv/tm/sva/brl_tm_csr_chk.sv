@@ -25,6 +25,10 @@ module brl_tm_csr_chk
     input cfg_t                     cfg,
 
     input logic                  csr_adm_occ_read,
+    input logic                  csr_adm_check,
+    input logic                  adm_csr_check_done,
+    input logic                  adm_csr_check_fits,
+    input logic  [          2:0] write_state_q,
     input logic  [          1:0] read_state_q,
     input logic                  write_go,
     input logic  [NUM_PORTS-1:0] ing_csr_drop_valid,
@@ -93,6 +97,33 @@ module brl_tm_csr_chk
   csr_rresp_okay :
   assert property (s_axil_rvalid |-> s_axil_rresp == 2'b00);
 
+  // Write response bound
+  // A class or xon offset write is answered at most 150 clocks after both its
+  // address and data have been taken, and every other write sooner.
+  localparam int WRITE_BOUND = 150;
+  localparam logic [2:0] WRITE_CHECK = 3'd2;
+
+  int write_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_wait_q <= 0;
+    end else if (aw_taken_q && w_taken_q && !s_axil_bvalid) begin
+      write_wait_q <= write_wait_q + 1;
+    end else begin
+      write_wait_q <= 0;
+    end
+  end
+
+  csr_write_bound :
+  assert property (write_wait_q <= WRITE_BOUND);
+
+  // Class write check
+  csr_check_in_state :
+  assert property (csr_adm_check == (write_state_q == WRITE_CHECK));
+  csr_check_no_read :
+  assert property (csr_adm_check |-> !csr_adm_occ_read);
+
   // The configuration keeps every rule that a write is checked against
   int unsigned reserved;
   always_comb begin
@@ -125,6 +156,8 @@ module brl_tm_csr_chk
   cover property (s_axil_bvalid && s_axil_bresp == 2'b10);
   cov_csr_occ_read :
   cover property (csr_adm_occ_read);
+  cov_csr_check_refused :
+  cover property (adm_csr_check_done && !adm_csr_check_fits);
   cov_csr_read_during_write :
   cover property (read_state_q != 2'd0 && write_go);
 

@@ -12,6 +12,12 @@ module tb_admit;
   localparam int SETTLE = 150;
   localparam int XOFF_DELAY = 3;
   localparam int HISTORY = 256;
+  // Software reads reach the unit at most one clock in four
+  localparam int OCC_SPACING = 4;
+  // Recompute bounds at the unit, which the block's reset synchronizer and a
+  // read's own clock take to the 100 clocks of a SHARED_POOL read
+  localparam int PASS_BOUND = 50;
+  localparam int FIRST_SUM_BOUND = 96;
 
   typedef struct {
     int port;
@@ -66,27 +72,37 @@ module tb_admit;
   logic        [OCC_ADDR_W-1:0]                  csr_adm_occ_addr;
   logic        [OCC_DATA_W-1:0]                  adm_csr_occ_data;
   logic                                          csr_adm_peak_clear;
+  logic                                          csr_adm_check;
+  logic        [   CLASS_W-1:0]                  csr_adm_check_class;
+  class_cfg_t                                    csr_adm_check_cfg;
+  logic                                          adm_csr_check_done;
+  logic                                          adm_csr_check_fits;
 
   brl_tm_admit u_dut (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .cfg               (cfg),
-      .ing_adm_req_valid (ing_adm_req_valid),
-      .ing_adm_req       (ing_adm_req),
-      .adm_ing_req_ready (adm_ing_req_ready),
-      .adm_ing_resp_valid(adm_ing_resp_valid),
-      .adm_ing_resp      (adm_ing_resp),
-      .ing_adm_rel_valid (ing_adm_rel_valid),
-      .ing_adm_rel       (ing_adm_rel),
-      .adm_ing_rel_ready (adm_ing_rel_ready),
-      .egr_adm_rel_valid (egr_adm_rel_valid),
-      .egr_adm_rel       (egr_adm_rel),
-      .adm_egr_rel_ready (adm_egr_rel_ready),
-      .xoff              (xoff),
-      .csr_adm_occ_read  (csr_adm_occ_read),
-      .csr_adm_occ_addr  (csr_adm_occ_addr),
-      .adm_csr_occ_data  (adm_csr_occ_data),
-      .csr_adm_peak_clear(csr_adm_peak_clear)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cfg                (cfg),
+      .ing_adm_req_valid  (ing_adm_req_valid),
+      .ing_adm_req        (ing_adm_req),
+      .adm_ing_req_ready  (adm_ing_req_ready),
+      .adm_ing_resp_valid (adm_ing_resp_valid),
+      .adm_ing_resp       (adm_ing_resp),
+      .ing_adm_rel_valid  (ing_adm_rel_valid),
+      .ing_adm_rel        (ing_adm_rel),
+      .adm_ing_rel_ready  (adm_ing_rel_ready),
+      .egr_adm_rel_valid  (egr_adm_rel_valid),
+      .egr_adm_rel        (egr_adm_rel),
+      .adm_egr_rel_ready  (adm_egr_rel_ready),
+      .xoff               (xoff),
+      .csr_adm_occ_read   (csr_adm_occ_read),
+      .csr_adm_occ_addr   (csr_adm_occ_addr),
+      .adm_csr_occ_data   (adm_csr_occ_data),
+      .csr_adm_peak_clear (csr_adm_peak_clear),
+      .csr_adm_check      (csr_adm_check),
+      .csr_adm_check_class(csr_adm_check_class),
+      .csr_adm_check_cfg  (csr_adm_check_cfg),
+      .adm_csr_check_done (adm_csr_check_done),
+      .adm_csr_check_fits (adm_csr_check_fits)
   );
 
   // Test state
@@ -134,6 +150,11 @@ module tb_admit;
   int             focus_class        [         2];
   int             focus_port;
   bit             focus_port_only;
+  int             fixed_cells;
+  bit             request_once;
+  // A check under traffic may apply a write that counts for S below zero
+  // once the admissions during its pass are in, until those cells drain
+  bit             pool_race;
 
   // Request drivers
   typedef enum int {
@@ -168,6 +189,11 @@ module tb_admit;
   int             occ_check_addr;
   bit             occ_random;
   int             occ_expected_saved;
+  longint         occ_last;
+  bit             occ_full_rate;
+  // A read placed between the issues of entries 30 and 31 of a check's pass
+  bit             occ_before_last;
+  int             reads_before_last;
   int             occ_queue          [          $];
   bit             xoff_previous      [  NUM_PAIRS];
 
@@ -415,7 +441,8 @@ module tb_admit;
       request.traffic_class = CLASS_W'(focus_class[$urandom_range(0, 1)]);
     end
     pick = $urandom_range(0, 9);
-    if (largest_only) request.cells = PKT_CELLS_W'(MAX_PACKET_CELLS);
+    if (fixed_cells > 0) request.cells = PKT_CELLS_W'(fixed_cells);
+    else if (largest_only) request.cells = PKT_CELLS_W'(MAX_PACKET_CELLS);
     else if (pick < 4) request.cells = PKT_CELLS_W'($urandom_range(1, 4));
     else if (pick < 7) request.cells = PKT_CELLS_W'(MAX_PACKET_CELLS);
     else request.cells = PKT_CELLS_W'($urandom_range(1, MAX_PACKET_CELLS));
@@ -437,6 +464,8 @@ module tb_admit;
     int       occ_expected;
     bit       xoff_high;
     bit       xoff_low;
+    bit       hold_now;
+    bit       random_read;
     release_t source_item  [NUM_SOURCES];
 
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -546,7 +575,7 @@ module tb_admit;
 
     // Model state of the clock before, for xoff and the pool history
     pool_now = pool_of(cfg);
-    if (pool_now < 0) begin
+    if (pool_now < 0 && !pool_race) begin
       $display("ERROR: cycle %0d shared pool below zero (%0d)", cycle, pool_now);
       errors++;
     end
@@ -635,7 +664,7 @@ module tb_admit;
 
     // New requests
     for (int port = 0; port < NUM_PORTS; port++) begin
-      if (request_state[port] == REQ_IDLE && !requests_paused &&
+      if (request_state[port] == REQ_IDLE && (!requests_paused || request_once) &&
           (!focus_port_only || port == focus_port)) begin
         if (request_gap[port] > 0) begin
           request_gap[port]--;
@@ -643,6 +672,7 @@ module tb_admit;
           ing_adm_req[port] <= request_draw(port);
           ing_adm_req_valid[port] <= 1'b1;
           request_state[port] = REQ_VALID;
+          request_once = 1'b0;
           if (probe_armed && port == focus_port) begin
             probe_clear_step = cycle + 1 + probe_offset;
             probe_armed = 1'b0;
@@ -689,7 +719,15 @@ module tb_admit;
 
     // Occupancy reads, from the queue of words or at random
     csr_adm_occ_read <= 1'b0;
-    if (!occ_check && (occ_queue.size() > 0 || (occ_random && $urandom_range(0, 3) == 0))) begin
+    hold_now = occ_before_last && u_dut.check_state_q == u_dut.CHECK_RUN && u_dut.sweep_issue &&
+        u_dut.sweep_index_q == QUEUE_W'(NUM_PAIRS - 2);
+    if (hold_now) begin
+      occ_before_last = 1'b0;
+      reads_before_last++;
+    end
+    random_read = occ_random && $urandom_range(0, 3) == 0;
+    if (!occ_check && cycle - occ_last >= OCC_SPACING &&
+        (hold_now || occ_queue.size() > 0 || occ_full_rate || random_read)) begin
       int region;
       region = $urandom_range(0, 5);
       if (occ_queue.size() > 0) begin
@@ -702,10 +740,149 @@ module tb_admit;
       csr_adm_occ_addr <= OCC_ADDR_W'(occ_check_addr);
       occ_check  = 1'b1;
       occ_issued = cycle;
+      occ_last   = cycle;
     end
 
     cycle++;
   endtask
+
+  // Register block model for class write checks
+  // A check asked for with check_request is raised in the next clock and held
+  // until done. A check that fits has its configuration applied at the end of
+  // the clock of done, as brl_tm_csr applies it. The model's S with the
+  // candidate is followed from the raise to the answer, and an answer is
+  // exact when that S stayed on one side of zero.
+  bit         check_request;
+  int         check_class_index;
+  class_cfg_t check_candidate;
+  bit         check_busy;
+  bit         check_answered;
+  bit         check_fits;
+  int         check_low;
+  int         check_high;
+  longint     check_raised;
+  longint     check_done_clock;
+  int         checks_exact;
+  int         checks_loose;
+  int         checks_refused;
+
+  // Sweep timing seen from the testbench
+  // After an apply, the next entry 0 must reach the sweep stage with the new
+  // configuration, and on an idle block that pass must sum the model's S.
+  bit         apply_watch;
+  bit         apply_sum_watch;
+  bit         apply_sum_check;
+  bit         apply_exact;
+  int         applies_summed;
+  longint     since_reset;
+  longint     last_sum_end;
+  bit         sum_seen;
+  int         pass_gap_max;
+  int         first_sum_clocks;
+  int         first_sum_max;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      csr_adm_check <= 1'b0;
+      check_busy = 1'b0;
+      apply_watch = 1'b0;
+      apply_sum_watch = 1'b0;
+      apply_sum_check = 1'b0;
+      sum_seen = 1'b0;
+      since_reset = 0;
+    end else begin
+      cfg_t candidate_config;
+      int   candidate_pool;
+
+      // Model S with the candidate
+      if (check_busy) begin
+        candidate_config = cfg;
+        candidate_config.class_cfg[check_class_index] = check_candidate;
+        candidate_pool = pool_of(candidate_config);
+        if (candidate_pool < check_low) check_low = candidate_pool;
+        if (candidate_pool > check_high) check_high = candidate_pool;
+      end
+
+      // S of the pass after an apply, registered in the clock after its sum
+      if (apply_sum_check) begin
+        if (int'(u_dut.shared_pool_q) != pool_of(cfg)) begin
+          $display("ERROR: cycle %0d the pass after an apply sums S = %0d, model %0d", cycle,
+                   u_dut.shared_pool_q, pool_of(cfg));
+          errors++;
+        end
+        applies_summed++;
+        apply_sum_check = 1'b0;
+      end
+
+      // Pass ends
+      if (u_dut.sum_valid_q && u_dut.sum_last_q) begin
+        if (!sum_seen) begin
+          first_sum_clocks = int'(since_reset);
+          if (first_sum_clocks > first_sum_max) first_sum_max = first_sum_clocks;
+        end else if (int'(since_reset - last_sum_end) > pass_gap_max) begin
+          pass_gap_max = int'(since_reset - last_sum_end);
+        end
+        sum_seen = 1'b1;
+        last_sum_end = since_reset;
+        if (apply_sum_watch) begin
+          apply_sum_watch = 1'b0;
+          apply_sum_check = apply_exact;
+        end
+      end
+
+      // Entry 0 after an apply
+      if (apply_watch && u_dut.sweep_valid_q && u_dut.sweep_pair_q == '0) begin
+        if (cfg.class_cfg[check_class_index] != check_candidate) begin
+          $display("ERROR: cycle %0d entry 0 reaches the sweep stage with the old configuration",
+                   cycle);
+          errors++;
+        end
+        apply_watch = 1'b0;
+        apply_sum_watch = 1'b1;
+      end
+
+      // Check raise and answer
+      if (check_busy && adm_csr_check_done) begin
+        csr_adm_check <= 1'b0;
+        check_busy = 1'b0;
+        check_fits = adm_csr_check_fits;
+        check_done_clock = since_reset;
+        if (check_low >= 0 || check_high < 0) begin
+          checks_exact++;
+          if (check_fits != (check_low >= 0)) begin
+            $display("ERROR: cycle %0d check of class %0d answers fits %0d, model S %0d", cycle,
+                     check_class_index, check_fits, check_low);
+            errors++;
+          end
+        end else begin
+          checks_loose++;
+        end
+        if (!check_fits) checks_refused++;
+        if (check_fits && check_low < 0) pool_race = 1'b1;
+        if (check_fits) begin
+          cfg.class_cfg[check_class_index] <= check_candidate;
+          settle_until = cycle + SETTLE;
+          if (u_dut.sweep_valid_q && u_dut.sweep_pair_q == '0) begin
+            $display("ERROR: cycle %0d entry 0 reaches the sweep stage in the clock of done",
+                     cycle);
+            errors++;
+          end
+          apply_watch = 1'b1;
+        end
+        check_answered = 1'b1;
+      end else if (check_request && !check_busy) begin
+        csr_adm_check <= 1'b1;
+        csr_adm_check_class <= CLASS_W'(check_class_index);
+        csr_adm_check_cfg <= check_candidate;
+        check_busy = 1'b1;
+        check_request = 1'b0;
+        check_low = NUM_CELLS;
+        check_high = -NUM_CELLS * 200;
+        check_raised = since_reset;
+      end
+      since_reset++;
+    end
+  end
 
   // Phases
   task automatic wait_clocks(input int count);
@@ -760,6 +937,7 @@ module tb_admit;
     requests_paused = 1'b1;
     release_chance  = 60;
     while (live_count > 0 || request_busy()) wait_clocks(1);
+    pool_race = 1'b0;
     wait_clocks(2 * POOL_LAG);
   endtask
 
@@ -816,6 +994,63 @@ module tb_admit;
     wait_clocks(clocks);
   endtask
 
+  // One packet of the given cells from one port, with requests paused
+  task automatic admit_one(input int port, input int egress, input int class_index,
+                           input int cells);
+    int admitted;
+    admitted = admits_by_pool.sum();
+    focus_port_only = 1'b1;
+    focus_port = port;
+    focus_queue_chance = 100;
+    focus_egress = egress;
+    focus_class = '{class_index, class_index};
+    fixed_cells = cells;
+    request_once = 1'b1;
+    while (request_once) wait_clocks(1);
+    wait_requests();
+    wait_clocks(4);
+    fixed_cells = 0;
+    focus_port_only = 1'b0;
+    focus_queue_chance = 0;
+    if (admits_by_pool.sum() != admitted + 1) begin
+      $display("ERROR: directed packet of %0d cells for class %0d was not admitted", cells,
+               class_index);
+      errors++;
+    end
+  endtask
+
+  // One class write check through the register block model
+  task automatic class_check(input int class_index, input class_cfg_t candidate, output bit fits);
+    check_class_index = class_index;
+    check_candidate = candidate;
+    check_answered = 1'b0;
+    check_request = 1'b1;
+    while (!check_answered) wait_clocks(1);
+    fits = check_fits;
+  endtask
+
+  // A directed check on the idle block, whose model S is exact
+  task automatic expect_check(input int class_index, input class_cfg_t candidate,
+                              input int expected_pool);
+    cfg_t candidate_config;
+    bit   fits;
+    candidate_config = cfg;
+    candidate_config.class_cfg[class_index] = candidate;
+    if (pool_of(candidate_config) != expected_pool) begin
+      $display("ERROR: directed check of class %0d gives model S %0d, not %0d", class_index,
+               pool_of(candidate_config), expected_pool);
+      errors++;
+    end
+    class_check(class_index, candidate, fits);
+    if (fits != (expected_pool >= 0)) begin
+      $display("ERROR: check of class %0d with S %0d answers fits %0d", class_index, expected_pool,
+               fits);
+      errors++;
+    end
+    // The pass after the apply, and its S
+    wait_clocks(2 * PASS_BOUND + 8);
+  endtask
+
   // Reset in mid-traffic
   // Every driver, the model and the configuration start afresh, as the
   // register block's reset gives them. The occupancy words are read from the
@@ -852,22 +1087,43 @@ module tb_admit;
     occ_check = 1'b0;
     occ_queue.delete();
     cfg = default_config();
+    check_request = 1'b0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     settle_until = cycle + SETTLE;
 
-    // QUEUE_OCC[10] read in the first clock after the reset
+    // QUEUE_OCC[10] read in the first clock after the reset, then every word
+    // but SHARED_POOL at one read in four clocks, while a check of
+    // CLASS_MIN[0] = 16 is raised from the first clock
     csr_adm_occ_read = 1'b1;
     csr_adm_occ_addr = OCC_ADDR_W'(10);
     occ_check_addr = 10;
     occ_issued = cycle - 1;
+    occ_last = cycle - 1;
     occ_check = 1'b1;
     occ_random = 1'b0;
+    check_class_index = 0;
+    check_candidate = cfg.class_cfg[0];
+    check_candidate.min_cells = CELL_COUNT_W'(16);
+    check_answered = 1'b0;
+    check_request = 1'b1;
+    apply_exact = 1'b1;
     for (int word = 0; word < 5 * 32 + 5; word++) begin
       if (word != 5 * 32) occ_queue.push_back(word);
     end
     while (occ_queue.size() > 0 || occ_check) wait_clocks(1);
-    occ_random = 1'b1;
+    occ_random  = 1'b1;
+    apply_exact = 1'b0;
+    $display("after reset: first S summed at clock %0d, check answered at clock %0d",
+             first_sum_clocks, check_done_clock);
+    if (!check_answered || !check_fits || cfg.class_cfg[0].min_cells != CELL_COUNT_W'(16)) begin
+      $display("ERROR: check raised in the first clock after reset not applied");
+      errors++;
+    end
+    if (first_sum_clocks > FIRST_SUM_BOUND) begin
+      $display("ERROR: first S after reset summed at clock %0d", first_sum_clocks);
+      errors++;
+    end
     wait_clocks(2 * POOL_LAG);
     check_all_occupancy();
   endtask
@@ -881,7 +1137,9 @@ module tb_admit;
   end
 
   initial begin
-    cfg_t next;
+    cfg_t       next;
+    class_cfg_t candidate;
+    int         boundary;
     if (!$value$plusargs("SEED=%d", seed)) seed = 11;
     void'($urandom(seed));
     errors = 0;
@@ -931,6 +1189,26 @@ module tb_admit;
     csr_adm_occ_read = 1'b0;
     csr_adm_occ_addr = '0;
     csr_adm_peak_clear = 1'b0;
+    csr_adm_check = 1'b0;
+    csr_adm_check_class = '0;
+    csr_adm_check_cfg = '0;
+    check_request = 1'b0;
+    check_answered = 1'b0;
+    checks_exact = 0;
+    checks_loose = 0;
+    checks_refused = 0;
+    apply_exact = 1'b0;
+    applies_summed = 0;
+    pass_gap_max = 0;
+    first_sum_clocks = 0;
+    first_sum_max = 0;
+    fixed_cells = 0;
+    request_once = 1'b0;
+    pool_race = 1'b0;
+    occ_last = 0;
+    occ_full_rate = 1'b0;
+    occ_before_last = 1'b0;
+    reads_before_last = 0;
     rst_n = 1'b0;
     wait_clocks(5);
     rst_n = 1'b1;
@@ -1013,6 +1291,101 @@ module tb_admit;
     focus_port_only = 1'b0;
     request_gap_max = 6;
 
+    // Class write checks on the idle block, at S of exactly 0 and -1
+    $display("phase: class write check");
+    set_config(default_config());
+    releases_paused = 1'b1;
+    requests_paused = 1'b1;
+    apply_exact = 1'b1;
+    boundary = 8 + (NUM_CELLS - NUM_QUEUES * 8) / NUM_PORTS;
+    candidate = cfg.class_cfg[0];
+    candidate.min_cells = CELL_COUNT_W'(64);
+    expect_check(0, candidate, NUM_CELLS - NUM_QUEUES * 8 - NUM_PORTS * 56);
+    candidate.min_cells = CELL_COUNT_W'(boundary);
+    expect_check(0, candidate, 0);
+    candidate.min_cells = CELL_COUNT_W'(boundary + 1);
+    expect_check(0, candidate, -NUM_PORTS);
+    candidate.min_cells = CELL_COUNT_W'(8);
+    expect_check(0, candidate, NUM_CELLS - NUM_QUEUES * 8);
+    // The last class, whose pair 31 ends the pass
+    candidate = cfg.class_cfg[NUM_CLASSES-1];
+    candidate.min_cells = CELL_COUNT_W'(boundary + 1);
+    expect_check(NUM_CLASSES - 1, candidate, -NUM_PORTS);
+    candidate.min_cells = CELL_COUNT_W'(boundary);
+    expect_check(NUM_CLASSES - 1, candidate, 0);
+    candidate.min_cells = CELL_COUNT_W'(8);
+    expect_check(NUM_CLASSES - 1, candidate, NUM_CELLS - NUM_QUEUES * 8);
+    // The same with a read holding the sweep between entries 30 and 31, and
+    // no other reads
+    occ_random = 1'b0;
+    for (int offset = 0; offset <= 1; offset++) begin
+      candidate.min_cells = CELL_COUNT_W'(boundary + offset);
+      occ_before_last = 1'b1;
+      expect_check(NUM_CLASSES - 1, candidate, -NUM_PORTS * offset);
+      candidate.min_cells = CELL_COUNT_W'(8);
+      occ_before_last = 1'b1;
+      expect_check(NUM_CLASSES - 1, candidate, NUM_CELLS - NUM_QUEUES * 8);
+    end
+    occ_random = 1'b1;
+    if (reads_before_last != 4) begin
+      $display("ERROR: %0d reads placed before the last entry of a check", reads_before_last);
+      errors++;
+    end
+    // Class 5 made lossless while one of its queues holds 4 cells in MIN, and
+    // then 5 cells
+    admit_one(0, 0, 5, 4);
+    candidate = cfg.class_cfg[5];
+    candidate.lossless = 1'b1;
+    candidate.reserve_cells = CELL_COUNT_W'(MAX_PACKET_CELLS + 16);
+    candidate.headroom_cells = CELL_COUNT_W'(
+        (NUM_CELLS - (NUM_QUEUES - NUM_PORTS) * 8 - 4) / NUM_PORTS - MAX_PACKET_CELLS - 16);
+    expect_check(5, candidate, 0);
+    next = default_config();
+    expect_check(5, next.class_cfg[5], NUM_CELLS - NUM_QUEUES * 8);
+    admit_one(0, 0, 5, 1);
+    expect_check(5, candidate, -1);
+    apply_exact = 1'b0;
+    if (applies_summed < 5) begin
+      $display("ERROR: %0d passes after an apply were summed", applies_summed);
+      errors++;
+    end
+    drain();
+
+    // Class write checks under traffic, with occupancy reads at one in four
+    // clocks
+    $display("phase: class write check under traffic");
+    focus_queue_chance = 30;
+    release_chance = 12;
+    occ_full_rate = 1'b1;
+    requests_paused = 1'b0;
+    for (int index = 0; index < 24; index++) begin
+      int class_index;
+      bit fits;
+      traffic(100 + $urandom_range(0, 300));
+      class_index = $urandom_range(0, NUM_CLASSES - 1);
+      candidate = cfg.class_cfg[class_index];
+      candidate.lossless = $urandom_range(0, 2) == 0;
+      candidate.min_cells = CELL_COUNT_W
+          '($urandom_range(0, 3) == 0 ? $urandom_range(0, NUM_CELLS / 4) : $urandom_range(0, 40));
+      candidate.reserve_cells = CELL_COUNT_W'(MAX_PACKET_CELLS + int'(cfg.xon_offset) +
+                                              $urandom_range(0, 40));
+      candidate.headroom_cells = CELL_COUNT_W
+          '($urandom_range(0, 3) == 0 ? $urandom_range(0, NUM_CELLS / 4) : $urandom_range(0, 200));
+      class_check(class_index, candidate, fits);
+    end
+    occ_full_rate = 1'b0;
+    traffic(500);
+    drain();
+    $display("class write checks %0d exact, %0d under a changing S, %0d refused", checks_exact,
+             checks_loose, checks_refused);
+    $display("longest pass %0d clocks, first S after reset at clock %0d", pass_gap_max,
+             first_sum_max);
+    if (checks_exact < 20 || checks_refused < 4 || checks_refused == checks_exact + checks_loose)
+        begin
+      $display("ERROR: class write checks too little exercised");
+      errors++;
+    end
+
     // Configuration changes under traffic, shrinking reserves that hold cells
     $display("phase: configuration under traffic");
     focus_queue_chance = 30;
@@ -1083,6 +1456,11 @@ module tb_admit;
     $display("admitted MIN %0d shared %0d reserve %0d headroom %0d, dropped %0d (lossless %0d)",
              admits_by_pool[0], admits_by_pool[1], admits_by_pool[2], admits_by_pool[3], drops,
              headroom_drops);
+    if (pass_gap_max > PASS_BOUND || first_sum_max > FIRST_SUM_BOUND) begin
+      $display("ERROR: S recomputed every %0d clocks, first at clock %0d after reset",
+               pass_gap_max, first_sum_max);
+      errors++;
+    end
     if (checked_decisions < 1000 || admits_by_pool[3] == 0 || xoff_rises == 0 || drops == 0 ||
         headroom_drops == 0 || config_changes < 8) begin
       $display("ERROR: too little exercised");

@@ -5,6 +5,11 @@ module tb_csr;
   localparam int MAX_CYCLES = 200_000;
   localparam int NUM_PAIRS = NUM_PORTS * NUM_CLASSES;
   localparam int COUNT_LAG = 50;
+  localparam int CLOCK_PERIOD = 10;
+  // Bounds of the interface specification, in clocks of the unit, whose reset
+  // ends two clocks after the block's
+  localparam int WRITE_BOUND = 150;
+  localparam int FIRST_POOL_BOUND = 100 - 2;
   localparam logic [1:0] OKAY = 2'b00;
   localparam logic [1:0] SLVERR = 2'b10;
 
@@ -67,6 +72,11 @@ module tb_csr;
   logic        [   OCC_ADDR_W-1:0]                  csr_adm_occ_addr;
   logic        [   OCC_DATA_W-1:0]                  adm_csr_occ_data;
   logic                                             csr_adm_peak_clear;
+  logic                                             csr_adm_check;
+  logic        [      CLASS_W-1:0]                  csr_adm_check_class;
+  class_cfg_t                                       csr_adm_check_cfg;
+  logic                                             adm_csr_check_done;
+  logic                                             adm_csr_check_fits;
   logic        [    NUM_PORTS-1:0]                  ing_adm_req_valid;
   admit_req_t  [    NUM_PORTS-1:0]                  ing_adm_req;
   logic        [    NUM_PORTS-1:0]                  adm_ing_req_ready;
@@ -78,59 +88,69 @@ module tb_csr;
   logic        [    NUM_PORTS-1:0]                  adm_egr_rel_ready;
 
   brl_tm_csr u_csr (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .s_axil_awaddr     (s_axil_awaddr),
-      .s_axil_awvalid    (s_axil_awvalid),
-      .s_axil_awready    (s_axil_awready),
-      .s_axil_wdata      (s_axil_wdata),
-      .s_axil_wstrb      (s_axil_wstrb),
-      .s_axil_wvalid     (s_axil_wvalid),
-      .s_axil_wready     (s_axil_wready),
-      .s_axil_bresp      (s_axil_bresp),
-      .s_axil_bvalid     (s_axil_bvalid),
-      .s_axil_bready     (s_axil_bready),
-      .s_axil_araddr     (s_axil_araddr),
-      .s_axil_arvalid    (s_axil_arvalid),
-      .s_axil_arready    (s_axil_arready),
-      .s_axil_rdata      (s_axil_rdata),
-      .s_axil_rresp      (s_axil_rresp),
-      .s_axil_rvalid     (s_axil_rvalid),
-      .s_axil_rready     (s_axil_rready),
-      .irq               (irq),
-      .cfg               (cfg),
-      .buf_init_done     (buf_init_done),
-      .xoff              (xoff_in),
-      .ing_csr_drop_valid(ing_csr_drop_valid),
-      .ing_csr_drop      (ing_csr_drop),
-      .que_csr_enq_valid (que_csr_enq_valid),
-      .que_csr_enq_desc  (que_csr_enq_desc),
-      .csr_adm_occ_read  (csr_adm_occ_read),
-      .csr_adm_occ_addr  (csr_adm_occ_addr),
-      .adm_csr_occ_data  (adm_csr_occ_data),
-      .csr_adm_peak_clear(csr_adm_peak_clear)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .s_axil_awaddr      (s_axil_awaddr),
+      .s_axil_awvalid     (s_axil_awvalid),
+      .s_axil_awready     (s_axil_awready),
+      .s_axil_wdata       (s_axil_wdata),
+      .s_axil_wstrb       (s_axil_wstrb),
+      .s_axil_wvalid      (s_axil_wvalid),
+      .s_axil_wready      (s_axil_wready),
+      .s_axil_bresp       (s_axil_bresp),
+      .s_axil_bvalid      (s_axil_bvalid),
+      .s_axil_bready      (s_axil_bready),
+      .s_axil_araddr      (s_axil_araddr),
+      .s_axil_arvalid     (s_axil_arvalid),
+      .s_axil_arready     (s_axil_arready),
+      .s_axil_rdata       (s_axil_rdata),
+      .s_axil_rresp       (s_axil_rresp),
+      .s_axil_rvalid      (s_axil_rvalid),
+      .s_axil_rready      (s_axil_rready),
+      .irq                (irq),
+      .cfg                (cfg),
+      .buf_init_done      (buf_init_done),
+      .xoff               (xoff_in),
+      .ing_csr_drop_valid (ing_csr_drop_valid),
+      .ing_csr_drop       (ing_csr_drop),
+      .que_csr_enq_valid  (que_csr_enq_valid),
+      .que_csr_enq_desc   (que_csr_enq_desc),
+      .csr_adm_occ_read   (csr_adm_occ_read),
+      .csr_adm_occ_addr   (csr_adm_occ_addr),
+      .adm_csr_occ_data   (adm_csr_occ_data),
+      .csr_adm_peak_clear (csr_adm_peak_clear),
+      .csr_adm_check      (csr_adm_check),
+      .csr_adm_check_class(csr_adm_check_class),
+      .csr_adm_check_cfg  (csr_adm_check_cfg),
+      .adm_csr_check_done (adm_csr_check_done),
+      .adm_csr_check_fits (adm_csr_check_fits)
   );
 
   brl_tm_admit u_admit (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .cfg               (cfg),
-      .ing_adm_req_valid (ing_adm_req_valid),
-      .ing_adm_req       (ing_adm_req),
-      .adm_ing_req_ready (adm_ing_req_ready),
-      .adm_ing_resp_valid(adm_ing_resp_valid),
-      .adm_ing_resp      (adm_ing_resp),
-      .ing_adm_rel_valid (ing_adm_rel_valid),
-      .ing_adm_rel       (ing_adm_rel),
-      .adm_ing_rel_ready (adm_ing_rel_ready),
-      .egr_adm_rel_valid ('0),
-      .egr_adm_rel       ('0),
-      .adm_egr_rel_ready (adm_egr_rel_ready),
-      .xoff              (adm_xoff),
-      .csr_adm_occ_read  (csr_adm_occ_read),
-      .csr_adm_occ_addr  (csr_adm_occ_addr),
-      .adm_csr_occ_data  (adm_csr_occ_data),
-      .csr_adm_peak_clear(csr_adm_peak_clear)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cfg                (cfg),
+      .ing_adm_req_valid  (ing_adm_req_valid),
+      .ing_adm_req        (ing_adm_req),
+      .adm_ing_req_ready  (adm_ing_req_ready),
+      .adm_ing_resp_valid (adm_ing_resp_valid),
+      .adm_ing_resp       (adm_ing_resp),
+      .ing_adm_rel_valid  (ing_adm_rel_valid),
+      .ing_adm_rel        (ing_adm_rel),
+      .adm_ing_rel_ready  (adm_ing_rel_ready),
+      .egr_adm_rel_valid  ('0),
+      .egr_adm_rel        ('0),
+      .adm_egr_rel_ready  (adm_egr_rel_ready),
+      .xoff               (adm_xoff),
+      .csr_adm_occ_read   (csr_adm_occ_read),
+      .csr_adm_occ_addr   (csr_adm_occ_addr),
+      .adm_csr_occ_data   (adm_csr_occ_data),
+      .csr_adm_peak_clear (csr_adm_peak_clear),
+      .csr_adm_check      (csr_adm_check),
+      .csr_adm_check_class(csr_adm_check_class),
+      .csr_adm_check_cfg  (csr_adm_check_cfg),
+      .adm_csr_check_done (adm_csr_check_done),
+      .adm_csr_check_fits (adm_csr_check_fits)
   );
 
   int unsigned                 seed;
@@ -204,6 +224,9 @@ module tb_csr;
     s_axil_bready = 1'b0;
   endtask
 
+  // Time of the edge that took the last read address
+  longint read_taken_time;
+
   task automatic axil_read(input int addr, output logic [31:0] data);
     bit address_now;
     #(DRIVE_SKEW);
@@ -214,6 +237,7 @@ module tb_csr;
       @(posedge clk);
       address_now = s_axil_arready;
     end while (!address_now);
+    read_taken_time = $time;
     #(DRIVE_SKEW);
     s_axil_arvalid = 1'b0;
     do @(posedge clk); while (!s_axil_rvalid);
@@ -280,6 +304,149 @@ module tb_csr;
     do @(posedge clk); while (!adm_ing_rel_ready[port]);
     #(DRIVE_SKEW);
     ing_adm_rel_valid[port] = 1'b0;
+  endtask
+
+  // Write timing
+  // A write's latency runs from the edge that takes the later of its address
+  // and data to the edge that raises bvalid. After a class apply, the pass
+  // that starts at the next entry 0 must be summed, with the thresholds and
+  // xoff that follow from it, by the clock after the response. After an xon
+  // offset apply every pair must be refreshed by the sweep in time for xoff
+  // of that clock.
+  longint                 monitor_cycle;
+  bit                     aw_seen;
+  bit                     w_seen;
+  bit                     write_open;
+  longint                 take_cycle;
+  int                     write_latency;
+  int                     write_latency_max;
+  cfg_t                   cfg_seen;
+  bit                     class_watch;
+  bit                     entry_seen;
+  longint                 xoff_ready;
+  bit                     xon_watch;
+  logic   [NUM_PAIRS-1:0] refreshed;
+  longint                 refresh_done;
+  int                     class_margin_min;
+  int                     xon_margin_min;
+  int                     class_settles;
+  int                     xon_settles;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_seen = 1'b0;
+      w_seen = 1'b0;
+      write_open = 1'b0;
+      class_watch = 1'b0;
+      xon_watch = 1'b0;
+      cfg_seen = cfg;
+    end else begin
+      if (s_axil_awvalid && s_axil_awready) aw_seen = 1'b1;
+      if (s_axil_wvalid && s_axil_wready) w_seen = 1'b1;
+      if (aw_seen && w_seen && !write_open) begin
+        write_open = 1'b1;
+        take_cycle = monitor_cycle;
+      end
+
+      // Applies
+      if (cfg.class_cfg != cfg_seen.class_cfg) begin
+        class_watch = 1'b1;
+        entry_seen  = 1'b0;
+        xoff_ready  = -1;
+      end
+      if (cfg.xon_offset != cfg_seen.xon_offset) begin
+        xon_watch = 1'b1;
+        refreshed = '0;
+        refresh_done = -1;
+      end
+      cfg_seen = cfg;
+      if (class_watch) begin
+        if (!entry_seen && u_admit.sweep_valid_q && u_admit.sweep_pair_q == '0) begin
+          entry_seen = 1'b1;
+        end else if (entry_seen && xoff_ready < 0 && u_admit.sum_valid_q && u_admit.sum_last_q) begin
+          // S is registered in the next clock, the thresholds and xoff in the
+          // two after
+          xoff_ready = monitor_cycle + 3;
+        end
+      end
+      if (xon_watch && u_admit.sweep_valid_q) begin
+        refreshed[u_admit.sweep_pair_q] = 1'b1;
+        if (&refreshed && refresh_done < 0) refresh_done = monitor_cycle;
+      end
+
+      // Response
+      if (write_open && s_axil_bvalid) begin
+        write_latency = int'(monitor_cycle - 1 - take_cycle);
+        if (write_latency > write_latency_max) write_latency_max = write_latency;
+        if (write_latency > WRITE_BOUND) begin
+          $display("ERROR: write answered %0d clocks after its address and data", write_latency);
+          errors++;
+        end
+        if (class_watch) begin
+          automatic int margin = int'(monitor_cycle + 1 - xoff_ready);
+          if (xoff_ready < 0 || margin < 0) begin
+            $display("ERROR: class write answered before its pass was summed (margin %0d)", margin);
+            errors++;
+          end else if (margin < class_margin_min) begin
+            class_margin_min = margin;
+          end
+          class_settles++;
+          class_watch = 1'b0;
+        end
+        if (xon_watch) begin
+          // A pair refreshed in clock y has its xoff from y + 2
+          automatic int margin = int'(monitor_cycle - 1 - refresh_done);
+          if (refresh_done < 0 || margin < 0) begin
+            $display("ERROR: xon offset write answered before every pair was refreshed");
+            errors++;
+          end else if (margin < xon_margin_min) begin
+            xon_margin_min = margin;
+          end
+          xon_settles++;
+          xon_watch = 1'b0;
+        end
+        write_open = 1'b0;
+        aw_seen = 1'b0;
+        w_seen = 1'b0;
+      end
+      monitor_cycle++;
+    end
+  end
+
+  // Occupancy reads back to back until stop_reads, each with its address
+  // edge counted from the edge at which rst_n rose
+  bit     stop_reads;
+  longint reset_time;
+
+  task automatic shared_pool_reads(input int first_pool, input int second_pool, input string what);
+    logic [31:0] data;
+    int          edge_index;
+    while (!stop_reads) begin
+      axil_read(ADDR_SHARED_POOL, data);
+      edge_index = int'((read_taken_time - reset_time) / CLOCK_PERIOD);
+      if (!(data == 32'(first_pool) || data == 32'(second_pool) ||
+            (edge_index < FIRST_POOL_BOUND && data == 32'd0))) begin
+        $display("ERROR: %s: SHARED_POOL taken at edge %0d after reset reads %0d", what,
+                 edge_index, data);
+        errors++;
+      end
+    end
+  endtask
+
+  // Class and xon offset writes under back-to-back reads, which hold the
+  // sweep one clock in four from the first clock in which a read is taken
+  task automatic write_under_reads(input int addr, input int value, input logic [1:0] resp,
+                                   input int delay, input string what);
+    logic [31:0] data;
+    stop_reads = 1'b0;
+    fork
+      begin
+        repeat (delay) @(posedge clk);
+        expect_write(addr, 32'(value), resp, what);
+        stop_reads = 1'b1;
+      end
+      while (!stop_reads) axil_read(ADDR_QUEUE_OCC + 4 * $urandom_range(0, NUM_QUEUES - 1), data);
+    join
   endtask
 
   // Counter events at random, with the model counting them
@@ -402,6 +569,56 @@ module tb_csr;
     ing_adm_rel_valid = '0;
     ing_adm_rel = '0;
     buf_init_done = 1'b0;
+    write_latency_max = 0;
+    class_margin_min = 1000;
+    xon_margin_min = 1000;
+    class_settles = 0;
+    xon_settles = 0;
+    monitor_cycle = 0;
+
+    // SHARED_POOL read back to back from the first clock after reset. The
+    // reads hold the first pass of the sweep as much as software can, and
+    // every read taken from the bound on reads S.
+    $display("step: SHARED_POOL after reset under reads");
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    reset_time = $time;
+    stop_reads = 1'b0;
+    fork
+      shared_pool_reads(NUM_CELLS - NUM_QUEUES * 8, NUM_CELLS - NUM_QUEUES * 8, "reads alone");
+      begin
+        repeat (3 * FIRST_POOL_BOUND) @(posedge clk);
+        stop_reads = 1'b1;
+      end
+    join
+
+    // CLASS_MIN[7] = 16 presented in the first clock after reset, so that it
+    // is taken at the first edge that the port allows (the fourth after the
+    // block's rst_n rises), with SHARED_POOL read beside it. It must apply,
+    // and S is the new one from its response on.
+    $display("step: Class write right after reset");
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    reset_time = $time;
+    stop_reads = 1'b0;
+    fork
+      begin
+        expect_write(ADDR_CLASS_MIN + 16 * 7, 32'd16, OKAY, "CLASS_MIN right after reset");
+        $display("class write after reset answered %0d clocks after its address and data",
+                 write_latency);
+        stop_reads = 1'b1;
+      end
+      shared_pool_reads(NUM_CELLS - NUM_QUEUES * 8, NUM_CELLS - NUM_QUEUES * 8 - NUM_PORTS * 8,
+                        "beside a class write");
+    join
+    expect_read(ADDR_CLASS_MIN + 16 * 7, 32'd16, "CLASS_MIN after the early write");
+    expect_read(ADDR_ERROR, 32'h0, "ERROR after the early write");
+    expect_read(ADDR_SHARED_POOL, 32'(NUM_CELLS - NUM_QUEUES * 8 - NUM_PORTS * 8),
+                "SHARED_POOL after the early write");
+
+    // The reset values, read from the first clock after a reset
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -521,6 +738,26 @@ module tb_csr;
     expect_write(ADDR_CLASS_MIN, 32'd8, OKAY, "MIN back to 8");
     expect_read(ADDR_CELLS_USED, 32'd0, "CELLS_USED after the release");
     expect_read(ADDR_SHARED_POOL, 32'(NUM_CELLS - NUM_QUEUES * 8), "SHARED_POOL after release");
+
+    $display("step: Writes under back-to-back reads");
+    // Writes under back-to-back reads, each applied and answered in time. The
+    // delays before the writes walk them over a whole pass of the sweep.
+    for (int delay = 0; delay < 160; delay++) begin
+      automatic int class_index = $urandom_range(0, NUM_CLASSES - 1);
+      write_under_reads(ADDR_CLASS_MIN + 16 * class_index, 8 + $urandom_range(1, 20), OKAY, delay,
+                        "MIN under reads");
+      write_under_reads(ADDR_CLASS_MIN + 16 * class_index, 8, OKAY, delay, "MIN back under reads");
+    end
+    write_under_reads(ADDR_CLASS_MIN + 16 * 2, NUM_CELLS, SLVERR, 0, "MIN refused under reads");
+    expect_write(ADDR_ERROR, 32'h2, OKAY, "error clear");
+    for (int delay = 0; delay < 4; delay++) begin
+      write_under_reads(ADDR_XON_OFFSET, 10, OKAY, delay, "X under reads");
+      write_under_reads(ADDR_XON_OFFSET, 16, OKAY, delay, "X back under reads");
+    end
+    $display("writes answered at most %0d clocks after address and data", write_latency_max);
+    $display("settle margin %0d clocks after a class write (%0d), %0d after an xon offset (%0d)",
+             class_margin_min, class_settles, xon_margin_min, xon_settles);
+    expect_read(ADDR_SHARED_POOL, 32'(NUM_CELLS - NUM_QUEUES * 8), "SHARED_POOL after the writes");
 
     $display("step: Interrupt on a refused write");
     // Interrupt on a refused write
