@@ -129,19 +129,76 @@ brl_tm_admit decides one request per clock. A request accepted in clock a is
 decided in a + 1 against counters that include every earlier decision and
 every release handed over by a - 1, and the answer is out in a + 2. The
 occupancy counts are kept in RAMs as admitted and released totals, with the
-writes of the clock before forwarded to the next decision. The shared pool
-size S is a sum over every queue and pair, so it is recomputed by a background
-sweep at least every 50 clocks and is never above its true value. An admission
-also checks that the cells in use in every pool plus the packet's cells fit
-the buffer, which only decides while a grown reserve waits for shared cells to
+writes of the clock before forwarded to the next decision. An admission also
+checks that the cells in use in every pool plus the packet's cells fit the
+buffer, which only decides while a grown reserve waits for shared cells to
 drain. xoff is evaluated for every pair in every clock from registered room
 flags and changes three clocks after the decision that moves it.
 
-brl_tm_csr holds the configuration in flops, checks every write against the
-refusal rules with the cells that each reserve holds, and answers a class or
-xon write only once it applies in brl_tm_admit. Its statistics counters live in
-RAMs with a stale bit per word, and a sweep folds the xoff edges and the drop
-reasons into them.
+The shared pool size S is a sum over every queue and pair, so a background
+sweep recomputes it. The sweep reads one queue and the pair of the same index
+per clock from its own copies of the counter RAMs, and a pass of the 32
+indexes adds up the terms max(configured, held) of S. Every term only falls
+while the configuration holds, so S is never above its true value. A software
+read of an occupancy register takes the sweep's RAMs for one clock, and the
+sweep waits. brl_tm_csr issues at most one such read in four clocks, so a pass
+takes at most 43 clocks (32 indexes and 11 reads), and a class write check
+below adds one. After reset the counter RAMs are cleared in 32 clocks, and the
+first S is registered 78 clocks after the unit leaves reset at the latest, 80
+clocks after the block's ``rst_n`` rises.
+
+brl_tm_csr holds the configuration in flops and checks every write against
+the refusal rules. The rule on S is checked by brl_tm_admit over one pass of
+its sweep, through the ports below. Each of them is driven from a flop, so
+they take the unit row of the port budgets and need no row of their own.
+
+==========================  =========  ===============================================
+Port                        Direction  Meaning
+==========================  =========  ===============================================
+``csr_adm_check``           to admit   high while the write waits for its check
+``csr_adm_check_class``     to admit   the class that the write changes
+``csr_adm_check_cfg``       to admit   the class configuration as the write makes it
+``adm_csr_check_done``      to CSR     one-clock pulse, the check's answer
+``adm_csr_check_fits``      to CSR     with done, S with the new value is at least 0
+==========================  =========  ===============================================
+
+brl_tm_admit waits for the next pass that reaches the sweep stage at entry 0
+and adds up the same terms as the regular sum, with the class's configuration
+replaced by the candidate. Entries 0 to 30 are added in the sum stage, each
+from its regular term or, for the checked class, from a candidate term
+registered beside it. Entry 31 is decided in its own sweep stage, so that done
+comes in the clock after it. Its configured terms are those of class 7 (or of
+the candidate, for a write to class 7), registered a clock ahead. This keeps
+the configuration ports off the check's adders. The check answers fits when
+the terms add up to at most the cells of the buffer, so S may be 0 exactly. It
+therefore uses counts read after the write was taken, never a pool size summed
+before it, and on an idle block it is exact. A write taken right after reset
+waits for the RAM clear and then takes the first pass.
+
+The write applies in brl_tm_csr in the clock of done. For the regular sum to
+see only the old configuration or only the new one, the check holds the
+sweep for one clock after it issues entry 31. Entry 0 of the next pass then
+reaches the sweep stage in the clock after done, with the new configuration,
+and so do the pair refreshes of xoff. No software read is taken while a check
+runs, so the checked pass takes 33 clocks with that hold.
+
+After an apply brl_tm_csr waits ``SETTLE_CLOCKS`` = 44 clocks before it
+answers. Let D be the clock of done. Entry 0 of the next pass is issued in
+D - 1, reads can hold every fourth clock from D + 2, and entry 31 is issued
+by D + 40. The pass's S is registered in D + 44, the class thresholds in
+D + 45 and xoff in D + 46, which is the clock after the response. An
+``XON_OFFSET`` write applies in its merge clock and needs every pair state
+refreshed once, which ends two clocks earlier. The unit testbench of
+brl_tm_csr measures both margins under back-to-back reads, 0 and 2 clocks.
+
+A class write is answered at most 112 clocks after the later of its address
+and data transfers. The terms are 3 clocks to raise the check and one more
+when a read is being issued at the time, 32 clocks when entry 0 has just
+passed, 31 more to entry 31, one to done and 44 to settle. A refused write is
+answered 68 clocks after it at most, with ``ERROR[1]``.
+
+The statistics counters of brl_tm_csr live in RAMs with a stale bit per word,
+and a sweep folds the xoff edges and the drop reasons into them.
 
 Area and timing
 ---------------
@@ -267,9 +324,10 @@ synthesis, which a unit of about 105,000 um2 will not keep once placed. We
 therefore expect the fix to be a register on the buffer's grants and pointer
 rather than a budget, and neither has been made.
 
-Three units still miss setup in the same runs, on paths whose ports keep the
+Two units still miss setup in the same runs, on paths whose ports keep the
 unit row: brl_tm_sched by 103 ps from ``cfg`` through the DWRR selection to
-``boost_q``, brl_tm_admit by 249 ps from ``cfg`` to ``cells_used_q``, and
-brl_tm_csr by 82 ps from ``adm_csr_occ_data`` to its configuration
-registers. This is logic deeper than the unit row allows rather than a fault
-of the budgets.
+``boost_q``, and brl_tm_admit by 329 ps from an alpha code in ``cfg`` through
+the dynamic threshold to ``shared_used_q``. This is logic deeper than the
+unit row allows rather than a fault of the budgets. The class write check in
+brl_tm_admit is not on that path, and its own paths keep at least 888 ps.
+brl_tm_csr meets setup with 192 ps to spare.
