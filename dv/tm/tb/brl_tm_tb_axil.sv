@@ -43,6 +43,13 @@ module brl_tm_tb_axil (
   int data_delay = 0;
   int response_delay = 0;
 
+  // Clocks at which the last write's address, data and response and the last read's address
+  // were taken
+  longint write_address_cycle = -1;
+  longint write_data_cycle = -1;
+  longint write_response_cycle = -1;
+  longint read_address_cycle = -1;
+
   // Inputs change a little after the clock edge, with blocking assignments. The simulator
   // can drop the later of two nonblocking writes made across task calls in one time step.
   localparam realtime DRIVE_SKEW = 0.1ns;
@@ -73,10 +80,12 @@ module brl_tm_tb_axil (
       if (address_now) begin
         address_done = 1'b1;
         axil_awvalid = 1'b0;
+        write_address_cycle = brl_tm_ref_pkg::cycle;
       end
       if (data_now) begin
-        data_done   = 1'b1;
+        data_done = 1'b1;
         axil_wvalid = 1'b0;
+        write_data_cycle = brl_tm_ref_pkg::cycle;
       end
       if (waited + 1 == data_delay && !data_done) axil_wvalid = 1'b1;
       if (waited + 1 == -data_delay && !address_done) axil_awvalid = 1'b1;
@@ -103,6 +112,7 @@ module brl_tm_tb_axil (
       end
     end while (!axil_bvalid);
     resp = axil_bresp;
+    write_response_cycle = brl_tm_ref_pkg::cycle;
     #(DRIVE_SKEW);
     axil_bready = 1'b0;
   endtask
@@ -124,6 +134,7 @@ module brl_tm_tb_axil (
         return;
       end
     end while (!axil_arready);
+    read_address_cycle = brl_tm_ref_pkg::cycle;
     #(DRIVE_SKEW);
     axil_arvalid = 1'b0;
     if (response_delay != 0) begin
