@@ -157,6 +157,7 @@ module brl_tm_tests;
   `include "brl_tm_tests_path.svh"
   `include "brl_tm_tests_admit.svh"
   `include "brl_tm_tests_bounds.svh"
+  `include "brl_tm_tests_recompute.svh"
 
   endclass
 
@@ -213,6 +214,7 @@ module brl_tm_tests;
   `BRL_TM_TEST(tm_bounds)
   `BRL_TM_TEST(tm_buf_write_starve)
   `BRL_TM_TEST(tm_peak_clear)
+  `BRL_TM_TEST(tm_pool_recompute)
 
 `undef BRL_TM_TEST
 
