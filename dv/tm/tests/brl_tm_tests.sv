@@ -158,6 +158,7 @@ module brl_tm_tests;
   `include "brl_tm_tests_admit.svh"
   `include "brl_tm_tests_bounds.svh"
   `include "brl_tm_tests_reset_write.svh"
+  `include "brl_tm_tests_recompute.svh"
 
   endclass
 
@@ -215,6 +216,7 @@ module brl_tm_tests;
   `BRL_TM_TEST(tm_buf_write_starve)
   `BRL_TM_TEST(tm_peak_clear)
   `BRL_TM_TEST(tm_reset_class_write)
+  `BRL_TM_TEST(tm_pool_recompute)
 
 `undef BRL_TM_TEST
 
