@@ -195,3 +195,26 @@ yet is also listed under the README's known issues.
        egress reads the same way, and ``make synth BLOCK=tm BUILD=small
        UNIT=brl_tm_buf`` still fails the check on them (Barite-TM notes,
        "Area and timing", and the README's known issues).
+   * - 13
+     - Found at the ports. brl_tm_csr checked a class write by reading S and
+       the class's twelve held counts through the occupancy port, and
+       brl_tm_admit keeps S at 0 until its first sweep pass ends, so in the
+       small build a ``CLASS_MIN`` write of 16 taken at the fourth clock after
+       reset was refused (SLVERR, ``ERROR[1]``). Every occupancy read also
+       held the sweep for a clock, so class writes refused back to back held
+       it 13 clocks in 18. The first S after reset then came as late as 132
+       clocks, and S read 115 clocks after the last release of a shrunk MIN's
+       cells was 1,716 to 1,791 instead of 1,792.
+     - high
+     - brl_tm_admit sums S with the write's new class configuration over one
+       pass of its own sweep that starts after the write is taken, and the
+       CSR applies an accepted write at the end of that pass. The check makes
+       no occupancy read, so only software reads hold the sweep, at most one
+       clock in four, and a pass takes at most 44 clocks. A class write is
+       answered at most 112 clocks after its address and data, also right
+       after reset (Barite-TM notes, "Admission and registers").
+     - ``tm_reset_class_write`` and ``tm_pool_recompute``, which failed
+       before the change at seeds 1 to 5, 11 and 17 of the small build and
+       seed 11 of the large one, and pass after it. ``unit_admit`` and
+       ``unit_csr`` check the pass alignment, the pass length under reads and
+       the response bound.

@@ -378,12 +378,6 @@ gives the reason. The traffic manager's entries come first.
   a quantum of 1 byte the port sat idle for 9,147 clocks in `tm_bounds`. The
   interface specification gives the bound, ceil(9,216 / Q) + 18 clocks, which
   is 23 clocks at the reset quantum of 2,048.
-- A class configuration write in about the first 70 clocks after reset is
-  refused with SLVERR and sets `ERROR[1]`, because the check takes the shared
-  pool as zero until the counters are first summed. It was seen in a probe and
-  is in no test. The interface specification says that `SHARED_POOL` reads
-  zero for up to 100 clocks after reset, but not that a class write is refused
-  in that time, so software should wait for it.
 
 - brl_acl_upd misses setup by 165 ps in `make synth BUILD=small
   UNIT=brl_acl_upd`, on the path from `arb_aclupd_grant` to its entry
@@ -435,9 +429,8 @@ gives the reason. The traffic manager's entries come first.
 - Units synthesized alone miss setup on logic deeper than their port budgets
   allow: `make synth BUILD=small UNIT=brl_lpm_upd` by 180 ps (from
   `lpmupd_key_walk` to `lpmupd_arb_node`), and with `BLOCK=tm` brl_tm_sched
-  by 103 ps (`cfg` to `boost_q`), brl_tm_admit by 249 ps (`cfg` to
-  `cells_used_q`) and brl_tm_csr by 82 ps (`adm_csr_occ_data` to its
-  configuration registers). Units synthesized alone also show -8 ps to
+  by 103 ps (`cfg` to `boost_q`), and brl_tm_admit by 329 ps (an alpha code
+  in `cfg` through the dynamic threshold to `shared_used_q`). Units synthesized alone also show -8 ps to
   -23 ps of reset removal at their `rst_n` port, with an ideal clock and no
   buffering of the reset tree. The whole builds meet timing in `make synth`,
   and these are budget misses of the units alone, not fixed.
