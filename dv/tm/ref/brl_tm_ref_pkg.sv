@@ -110,6 +110,11 @@ package brl_tm_ref_pkg;
   int xon_offset;
   int mtu;
 
+  // Largest MIN', R' and HR' of each class since the block was last idle
+  int min_high[CLASSES];
+  int reserve_high[CLASSES];
+  int headroom_high[CLASSES];
+
   // State
   longint cycle;
   int errors;
@@ -270,6 +275,7 @@ package brl_tm_ref_pkg;
       end
       xon_offset = 16;
       mtu = LARGEST_BYTES;
+      config_high_reset();
     endfunction
 
     static function automatic void model_init();
@@ -300,6 +306,44 @@ package brl_tm_ref_pkg;
         if (class_cfg[c].lossless)
           s -= PORTS * (class_cfg[c].reserve_cells + class_cfg[c].headroom_cells);
         else s -= PORTS * class_cfg[c].min_cells;
+      end
+      return s;
+    endfunction
+
+    // Lowest S under traffic
+    // Cells held in a MIN, reserve or headroom never exceed the largest size
+    // that the pool has had since they were admitted, so the buffer less the
+    // highs, with the current configuration folded in, bounds S from below
+    // whatever the counts at the class write's check.
+    static function automatic void config_high_reset();
+      for (int c = 0; c < CLASSES; c++) begin
+        min_high[c] = class_cfg[c].lossless ? 0 : class_cfg[c].min_cells;
+        reserve_high[c] = class_cfg[c].lossless ? class_cfg[c].reserve_cells : 0;
+        headroom_high[c] = class_cfg[c].lossless ? class_cfg[c].headroom_cells : 0;
+      end
+    endfunction
+
+    static function automatic void config_high_update();
+      for (int c = 0; c < CLASSES; c++) begin
+        if (!class_cfg[c].lossless && class_cfg[c].min_cells > min_high[c])
+          min_high[c] = class_cfg[c].min_cells;
+        if (class_cfg[c].lossless && class_cfg[c].reserve_cells > reserve_high[c])
+          reserve_high[c] = class_cfg[c].reserve_cells;
+        if (class_cfg[c].lossless && class_cfg[c].headroom_cells > headroom_high[c])
+          headroom_high[c] = class_cfg[c].headroom_cells;
+      end
+    endfunction
+
+    static function automatic int shared_floor();
+      int s;
+      s = CELLS;
+      for (int c = 0; c < CLASSES; c++) begin
+        s -= PORTS * ((!class_cfg[c].lossless && class_cfg[c].min_cells > min_high[c]) ?
+                      class_cfg[c].min_cells : min_high[c]);
+        s -= PORTS * ((class_cfg[c].lossless && class_cfg[c].reserve_cells > reserve_high[c]) ?
+                      class_cfg[c].reserve_cells : reserve_high[c]);
+        s -= PORTS * ((class_cfg[c].lossless && class_cfg[c].headroom_cells > headroom_high[c]) ?
+                      class_cfg[c].headroom_cells : headroom_high[c]);
       end
       return s;
     endfunction
@@ -892,6 +936,18 @@ package brl_tm_ref_pkg;
 
   function automatic bit config_legal();
     return model::config_legal();
+  endfunction
+
+  function automatic void config_high_reset();
+    model::config_high_reset();
+  endfunction
+
+  function automatic void config_high_update();
+    model::config_high_update();
+  endfunction
+
+  function automatic int shared_floor();
+    return model::shared_floor();
   endfunction
 
   function automatic int new_packet(int ingress, int egress, int tclass, int length, int bytes = -1,

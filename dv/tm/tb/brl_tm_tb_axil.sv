@@ -38,6 +38,9 @@ module brl_tm_tb_axil (
 
   int timeout_clocks = 5000;
 
+  // Clocks from the later of a write's address and data transfers to its first bvalid, or -1
+  int write_clocks = -1;
+
   // Handshake skew: a positive data_delay holds wvalid back after awvalid, a negative one holds
   // awvalid back after wvalid, and response_delay holds bready or rready low after the address
   int data_delay = 0;
@@ -54,6 +57,8 @@ module brl_tm_tb_axil (
     bit address_now;
     bit data_now;
     int waited;
+    longint taken;
+    write_clocks = -1;
     #(DRIVE_SKEW);
     axil_awvalid = (data_delay >= 0);
     axil_awaddr = addr;
@@ -88,8 +93,12 @@ module brl_tm_tb_axil (
         return;
       end
     end
+    taken = brl_tm_ref_pkg::cycle;
     if (response_delay != 0) begin
-      repeat (response_delay) @(posedge clk);
+      repeat (response_delay) begin
+        @(posedge clk);
+        if (axil_bvalid && write_clocks < 0) write_clocks = int'(brl_tm_ref_pkg::cycle - taken);
+      end
       #(DRIVE_SKEW);
       axil_bready = 1'b1;
     end
@@ -102,6 +111,7 @@ module brl_tm_tb_axil (
         return;
       end
     end while (!axil_bvalid);
+    if (write_clocks < 0) write_clocks = int'(brl_tm_ref_pkg::cycle - taken);
     resp = axil_bresp;
     #(DRIVE_SKEW);
     axil_bready = 1'b0;

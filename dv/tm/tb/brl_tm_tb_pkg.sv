@@ -43,8 +43,8 @@ package brl_tm_tb_pkg;
   localparam bit [31:0] VERSION_VALUE = 32'h0001_0000;
   localparam bit [31:0] CONTROL_RESET = 32'h0000_0F0F;
   localparam bit [31:0] CLASS_MODE_RESET = 32'h0000_0660;
-  localparam int COUNTER_LAG = 40;
   localparam int CONFIG_APPLY_CLOCKS = 150;
+  localparam int REGISTER_WRITE_CLOCKS = 3;
   localparam int SHARED_RECOMPUTE_CLOCKS = 100;
 
   localparam bit [31:0] ERROR_LOSSLESS = 32'h1;

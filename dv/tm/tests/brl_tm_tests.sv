@@ -145,6 +145,9 @@ module brl_tm_tests;
     for (int p = 0; p < PORTS; p++) sent += in_packets[p];
     $display("summary: %0d packets sent, %0d delivered, %0d bytes delivered, %0d clocks", sent,
              delivered_count, delivered_bytes, cycle);
+    if (config_answer_worst >= 0)
+      figure("class write answer, most clocks", config_answer_worst,
+             $sformatf("<= %0d", CONFIG_APPLY_CLOCKS));
     if (errors == 0) $display("TEST PASSED");
     else begin
       $display("reason: %0d errors, first one printed above", errors);

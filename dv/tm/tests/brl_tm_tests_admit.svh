@@ -384,12 +384,29 @@
     end
   endtask
 
+  // The model's configuration holds the value written. The check of S runs
+  // over the counts after the write, so a write must be accepted when even
+  // the largest held reserves leave S at zero or above, and refused when the
+  // configured sizes alone take S below zero. In between either answer is
+  // allowed.
   static task automatic config_change(input bit [15:0] address, input bit [31:0] data,
                                       output bit accepted);
     bit [1:0] resp;
+    bit must_accept;
+    bit must_refuse;
+    must_accept = config_legal() && shared_floor() >= 0;
+    must_refuse = !config_legal();
     brl_tm_tb.u_axil.write(address, data, resp);
+    check_answer(address);
     accepted = (resp == 2'b00);
+    if (must_accept && !accepted)
+      fail($sformatf("config: write 0x%04h <= 0x%0h refused, though S is at least %0d with every held reserve",
+                     address, data, shared_floor()));
+    if (must_refuse && accepted)
+      fail($sformatf("config: write 0x%04h <= 0x%0h accepted, though the configured sizes give S %0d",
+                     address, data, configured_shared()));
     if (!accepted) error_expected |= ERROR_REFUSED;
+    else config_high_update();
   endtask
 
   static task automatic test_tm_config_traffic();
@@ -425,19 +442,22 @@
       clocks(3000);
       case (step % 5)
         0: begin
-          value = pick_range(0, 9);
-          config_change(class_reg(REG_CLASS_MODE, 1), {20'b0, 4'd6, 4'(value), 4'b0}, accepted);
-          if (accepted) class_cfg[1].egress_alpha = value;
+          value = class_cfg[1].egress_alpha;
+          class_cfg[1].egress_alpha = pick_range(0, 9);
+          config_change(class_reg(REG_CLASS_MODE, 1), mode_word(1), accepted);
+          if (!accepted) class_cfg[1].egress_alpha = value;
         end
         1: begin
-          value = pick_range(0, 24);
-          config_change(class_reg(REG_CLASS_MIN, 0), value, accepted);
-          if (accepted) class_cfg[0].min_cells = value;
+          value = class_cfg[0].min_cells;
+          class_cfg[0].min_cells = pick_range(0, 24);
+          config_change(class_reg(REG_CLASS_MIN, 0), class_cfg[0].min_cells, accepted);
+          if (!accepted) class_cfg[0].min_cells = value;
         end
         2: begin
-          value = pick_range(0, 40);
-          config_change(class_reg(REG_CLASS_HEADROOM, 4), value, accepted);
-          if (accepted) class_cfg[4].headroom_cells = value;
+          value = class_cfg[4].headroom_cells;
+          class_cfg[4].headroom_cells = pick_range(0, 40);
+          config_change(class_reg(REG_CLASS_HEADROOM, 4), class_cfg[4].headroom_cells, accepted);
+          if (!accepted) class_cfg[4].headroom_cells = value;
         end
         3: begin
           class_cfg[4].lossless = !class_cfg[4].lossless;
@@ -445,9 +465,10 @@
           if (!accepted) class_cfg[4].lossless = !class_cfg[4].lossless;
         end
         default: begin
-          value = pick_range(0, 9);
-          class_cfg[3].ingress_alpha = value;
+          value = class_cfg[3].ingress_alpha;
+          class_cfg[3].ingress_alpha = pick_range(0, 9);
           config_change(class_reg(REG_CLASS_MODE, 3), mode_word(3), accepted);
+          if (!accepted) class_cfg[3].ingress_alpha = value;
         end
       endcase
       changes++;
@@ -671,6 +692,9 @@
   endtask
 
   // MIN and HR removed, and a lossless class made lossy, while they hold cells
+  // An accepted write is answered once it applies everywhere, so the shared
+  // pool is read right after each response. A release grows S only up to 100
+  // clocks later, so the drains wait for that.
   static task automatic test_tm_reserve_removed();
     int pool;
     int pair;
@@ -689,7 +713,6 @@
     check_queue_exact(queue_of(0, 0), "removed, MIN full");
     reg_write(class_reg(REG_CLASS_MIN, 0), 0);
     class_cfg[0].min_cells = 0;
-    clocks(SHARED_RECOMPUTE_CLOCKS + 10);
     check_pools_exact("removed, MIN 0 while held");
 
     // Pair (1, 3) into its headroom, then HR removed
@@ -700,13 +723,11 @@
     check_pair_exact(pair, "removed, headroom held");
     reg_write(class_reg(REG_CLASS_HEADROOM, 3), 0);
     class_cfg[3].headroom_cells = 0;
-    clocks(SHARED_RECOMPUTE_CLOCKS + 10);
     check_pools_exact("removed, HR 0 while held");
 
     // Class 3 made lossy while its reserve holds cells
     class_cfg[3].lossless = 1'b0;
     reg_write(class_reg(REG_CLASS_MODE, 3), mode_word(3));
-    clocks(SHARED_RECOMPUTE_CLOCKS + 10);
     xoff_update();
     check_pools_exact("removed, class 3 lossy while held");
     check_xoff("removed, class 3 lossy");

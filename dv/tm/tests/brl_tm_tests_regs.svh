@@ -1,9 +1,38 @@
 // Register access, configuration and the end-of-test register checks
 
+  // Write response clocks
+  // A CLASS_* or XON_OFFSET write, accepted or refused, is answered within
+  // CONFIG_APPLY_CLOCKS of its later transfer, even right after reset. Any
+  // other register answers three clocks after it, or four when a read address
+  // is taken in that clock, and both are allowed here.
+  static int config_answer_worst = -1;
+
+  static function automatic void check_answer(bit [15:0] address);
+    int clocks_taken;
+    bit config_write;
+    bit plain_write;
+    clocks_taken = brl_tm_tb.u_axil.write_clocks;
+    if (clocks_taken < 0) return;
+    config_write = address[15:7] == 9'h002 || address[15:2] == REG_XON_OFFSET[15:2];
+    plain_write = address[15:2] == REG_CONTROL[15:2] || address[15:2] == REG_MTU[15:2] ||
+        address[15:2] == REG_ERROR[15:2] || address[15:2] == REG_IRQ_MASK[15:2] ||
+        address[15:7] == 9'h004;
+    if (config_write) begin
+      if (clocks_taken > config_answer_worst) config_answer_worst = clocks_taken;
+      if (clocks_taken > CONFIG_APPLY_CLOCKS)
+        fail($sformatf("register write 0x%04h answered %0d clocks after its transfers, above %0d",
+                       address, clocks_taken, CONFIG_APPLY_CLOCKS));
+    end else if (plain_write && clocks_taken != REGISTER_WRITE_CLOCKS &&
+                 clocks_taken != REGISTER_WRITE_CLOCKS + 1)
+      fail($sformatf("register write 0x%04h answered %0d clocks after its transfers, not %0d or %0d",
+                     address, clocks_taken, REGISTER_WRITE_CLOCKS, REGISTER_WRITE_CLOCKS + 1));
+  endfunction
+
   static task automatic reg_write(input bit [15:0] address, input bit [31:0] data,
                                   input bit expect_ok = 1'b1);
     bit [1:0] resp;
     brl_tm_tb.u_axil.write(address, data, resp);
+    check_answer(address);
     if (expect_ok && resp != 2'b00)
       fail($sformatf("register write 0x%04h <= 0x%08h answered %0d", address, data, resp));
   endtask
@@ -13,6 +42,7 @@
                                          input bit refused, input bit config_refusal = 1'b1);
     bit [1:0] resp;
     brl_tm_tb.u_axil.write(address, data, resp);
+    check_answer(address);
     if (refused && resp != 2'b10)
       fail($sformatf("register write 0x%04h <= 0x%08h answered %0d, expected SLVERR", address,
                      data, resp));
@@ -82,6 +112,7 @@
     for (int p = 0; p < PORTS; p++)
     for (int c = 0; c < CLASSES; c++)
     if (quantum[p][c] != 2048) reg_write(REG_QUANTUM + 4 * queue_of(p, c), quantum[p][c]);
+    config_high_reset();
   endtask
 
   static function automatic bit [31:0] mode_word(int c);
@@ -100,7 +131,7 @@
     bit [31:0] data;
     longint sum;
     expected_counts();
-    clocks(COUNTER_LAG + 8);
+    clocks(COUNT_AGE + 8);
     sum = 0;
     for (int r = 0; r < REASONS; r++) begin
       reg_read(REG_DROPS + 4 * r, data);
