@@ -179,23 +179,31 @@ The write applies in brl_tm_csr in the clock of done. For the regular sum to
 see only the old configuration or only the new one, the check holds the
 sweep for one clock after it issues entry 31. Entry 0 of the next pass then
 reaches the sweep stage in the clock after done, with the new configuration,
-and so do the pair refreshes of xoff. No software read is taken while a check
-runs, so the checked pass takes 33 clocks with that hold.
+and so do the pair refreshes of xoff. The exception is a pair that a decision
+or a release refreshed with the old configuration just before, because the
+sweep skips a pair written in the two clocks before it. That pair takes the
+new configuration at its next refresh, at the latest in the pass after. No
+software read is taken while a check runs, so the checked pass takes 33 clocks
+with that hold.
 
 After an apply brl_tm_csr waits ``SETTLE_CLOCKS`` = 44 clocks before it
 answers. Let D be the clock of done. Entry 0 of the next pass is issued in
 D - 1, reads can hold every fourth clock from D + 2, and entry 31 is issued
 by D + 40. The pass's S is registered in D + 44, the class thresholds in
-D + 45 and xoff in D + 46, which is the clock after the response. An
+D + 45 and xoff in D + 46, which is the clock after the response. A pair
+skipped as above has its state by D + 44 and its xoff by D + 45. An
 ``XON_OFFSET`` write applies in its merge clock and needs every pair state
-refreshed once, which ends two clocks earlier. The unit testbench of
-brl_tm_csr measures both margins under back-to-back reads, 0 and 2 clocks.
+refreshed once, which leaves one clock to spare in the same case. The unit
+testbench of brl_tm_csr measures 0 and 2 clocks of margin under back-to-back
+reads, without a decision beside the apply, and a probe with one measured the
+skipped pair.
 
-A class write is answered at most 112 clocks after the later of its address
-and data transfers. The terms are 3 clocks to raise the check and one more
-when a read is being issued at the time, 32 clocks when entry 0 has just
-passed, 31 more to entry 31, one to done and 44 to settle. A refused write is
-answered 68 clocks after it at most, with ``ERROR[1]``.
+A class write is answered at most 113 clocks after the later of its address
+and data transfers, counted as the interface specification counts the other
+writes. The terms are 3 clocks to raise the check and one more when a read is
+being issued at the time, 32 clocks when entry 0 has just passed, 31 more to
+entry 31, one to done and 45 from done to the response. A refused write is
+answered 69 clocks after it at most, with ``ERROR[1]``.
 
 The statistics counters of brl_tm_csr live in RAMs with a stale bit per word,
 and a sweep folds the xoff edges and the drop reasons into them.

@@ -237,8 +237,10 @@ The shared pool is the buffer less every MIN, reserve and headroom:
 where ``MIN'`` is ``MIN[c]`` for a lossy class and 0 for a lossless one, and
 ``R'`` and ``HR'`` are ``R[c]`` and ``HR[c]`` for a lossless class and 0 for a
 lossy one. A reserve that shrinks or disappears under traffic therefore returns
-to S only as its cells drain. S is never below zero, because a configuration
-that would make it so is refused (see the Registers section).
+to S only as its cells drain. A configuration that would make S negative is
+refused (see the Registers section). Cells admitted to a shrinking MIN, reserve
+or headroom while the write is checked can still take the formula below zero
+until they drain, and the decisions then take S as zero.
 
 Dynamic threshold
 ~~~~~~~~~~~~~~~~~
@@ -510,8 +512,9 @@ both its address and data have been taken, also when they are taken right
 after reset. One that is accepted is answered once it applies everywhere.
 Every admission decision for a request accepted after the response,
 and every ``xoff`` from the clock after the response, uses the new value.
-Decisions and ``xoff`` during the write may use the old or the new value. A
-write of any other register takes effect in the clock in which its response is
+Decisions and ``xoff`` during the write may use the old or the new value. No
+read address is taken while a class write is checked, so a read can wait up to
+70 clocks behind one. A write of any other register takes effect in the clock in which its response is
 presented, three clocks after the later of its address and data transfers, or
 four when a read address is taken in that clock.
 
@@ -522,8 +525,8 @@ the shared pool was fuller than the new S, and then a reserve is honoured only
 once those shared cells drain.
 
 The shared pool size that the decisions use is recomputed at least every 50
-clocks, whatever the register traffic. A release of cells that a shrunk reserve still held therefore grows S
-up to 100 clocks later, never earlier.
+clocks, whatever the register traffic. A release of cells that a shrunk
+reserve still held therefore grows S up to 100 clocks later, never earlier.
 
 Statistics counters
 ~~~~~~~~~~~~~~~~~~~
@@ -597,5 +600,5 @@ and they then follow the admissions after the clear. After reset and after a
 drain, every ``*_OCC``, ``PAIR_HEADROOM``, ``SHARED_USED`` and ``CELLS_USED``
 reads zero. ``SHARED_POOL`` reads zero after reset until the counters have
 been cleared and first summed, at most 100 clocks whatever the register
-traffic, and then the buffer less the configured reserves. No packet is admitted in that time, because the free
-lists take longer to fill.
+traffic, and then the buffer less the configured reserves. No packet is
+admitted in that time, because the free lists take longer to fill.

@@ -1,12 +1,11 @@
 // Admission of packets into the shared buffer, the occupancy counters and PFC.
 // Each counter is kept as cells admitted less cells released, in two RAMs, so
-// that a decision and a release can write in the same clock. A request is
-// accepted round-robin and decided in the next clock on those counts, with the
-// writes of the clock before forwarded. A background sweep adds up the reserves
-// into the shared pool size S, and a level kept per ingress pair lets xoff be
-// evaluated for every pair in every clock with one compare against its class
-// threshold. A class write is checked by summing S with its new configuration
-// over one pass of the same sweep, after which the CSR applies it.
+// that a decision and a release can write in the same clock, and a request is
+// decided in the clock after its round-robin grant with the writes of the
+// clock before forwarded. A background sweep adds up the reserves into the
+// shared pool size S, and checks a class write by summing S with its new
+// configuration over one pass. A level kept per ingress pair lets xoff be
+// evaluated for every pair in every clock with one compare.
 module brl_tm_admit
   import brl_tm_pkg::*;
 (
@@ -926,12 +925,14 @@ module brl_tm_admit
   end
 
   assign sweep_class = sweep_pair_q[CLASS_W-1:0];
-  assign sweep_reserve.min = cfg.class_cfg[sweep_class].lossless ? '0 :
-      cfg.class_cfg[sweep_class].min_cells;
-  assign sweep_reserve.reserve = cfg.class_cfg[sweep_class].lossless ?
-      cfg.class_cfg[sweep_class].reserve_cells : '0;
-  assign sweep_reserve.headroom = cfg.class_cfg[sweep_class].lossless ?
-      cfg.class_cfg[sweep_class].headroom_cells : '0;
+  assign sweep_reserve = reserve_of(
+      cfg.class_cfg[sweep_class].lossless,
+      '{
+          min: cfg.class_cfg[sweep_class].min_cells,
+          reserve: cfg.class_cfg[sweep_class].reserve_cells,
+          headroom: cfg.class_cfg[sweep_class].headroom_cells
+      }
+  );
   assign sweep_held = '{
           min: sweep_queue_min_q,
           reserve: sweep_pair_count_q.reserve,
@@ -1006,7 +1007,7 @@ module brl_tm_admit
             check_state_q <= CHECK_DONE;
           end
         end
-        default: begin
+        CHECK_DONE: begin
           if (!csr_adm_check) begin
             check_state_q <= CHECK_IDLE;
           end

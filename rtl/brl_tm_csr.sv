@@ -64,8 +64,10 @@ module brl_tm_csr
   // write applies in the clock of done, D. The next pass issues entry 0 in
   // D - 1 and, with reads holding every fourth clock from D + 2, entry 31 by
   // D + 40, so S, the thresholds and xoff follow by D + 46, the clock after
-  // the response. An xon offset needs only the pair refreshes of one pass,
-  // which end 2 clocks earlier.
+  // the response. A pair whose sweep in D + 1 or D + 2 is skipped, because a
+  // decision has just refreshed it with the old value, takes the new one at
+  // its next sweep by D + 44. An xon offset applies in its merge clock and
+  // keeps one clock to spare in the same way.
   localparam int SETTLE_CLOCKS = 44;
   localparam int SETTLE_W = $clog2(SETTLE_CLOCKS + 1);
   localparam logic [1:0] RESP_OKAY = 2'b00;
@@ -424,9 +426,8 @@ module brl_tm_csr
   assign csr_adm_check_cfg = check_new_q;
 
   // Read channel
-  // A read takes the occupancy port in READ_ISSUE, so a class write check
-  // never starts while a read is being issued, and no read is taken while a
-  // check runs, which keeps the check's pass free of read holds.
+  // No read address is taken while a write merges or is checked, so the
+  // checked pass of brl_tm_admit's sweep has no read holds.
   assign s_axil_arready = axil_run_q && read_state_q == READ_IDLE && write_state_q != WRITE_CHECK &&
       write_state_q != WRITE_MERGE && !write_go;
   assign read_is_occ = ar_word_q >= REG_OCC_BASE && ar_word_q < REG_OCC_BASE + WORD_W'(OCC_WORDS);

@@ -373,6 +373,18 @@ gives the reason. The traffic manager's entries come first.
   no test builds the case (`tm_bounds` measured 34 clocks behind failed
   packets). It can delay a packet's queuing and counting, and no packet is
   lost.
+- An accepted class write waits `SETTLE_CLOCKS` = 44 clocks after it
+  applies, which leaves no clock to spare against the rule that xoff uses the
+  new value from the clock after the response. With 43 or 41 on a copy of the
+  sources every top-level test still passed and only `unit_csr` failed, and
+  that unit test takes the clocks of S and xoff from the design's own
+  signals. No top-level test checks xoff in the clock after a class write's
+  response. This was found in the RTL review of the class write check, and the
+  setting meets the rule by the derivation in the microarchitecture notes.
+- The class write check decides its last entry with two subtracts after the
+  term adders in one clock. It keeps 888 ps in `make synth BLOCK=tm
+  BUILD=small UNIT=brl_tm_admit`, and the large build of the traffic manager
+  has not been synthesized, so its wider sum is not timed.
 - A DWRR class with a small quantum leaves its port idle after a largest
   packet of its class, because the scheduler adds one quantum per clock. With
   a quantum of 1 byte the port sat idle for 9,147 clocks in `tm_bounds`. The
