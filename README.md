@@ -300,22 +300,22 @@ in the test that measured it, and the small build's figures are from seed 11.
 | Lossless incast, three ports into one, sender response 100 clocks | no lossless packet lost | none lost, in order and byte-exact, with HR 240 cells from the formula, and xoff rising 47 to 61 times per pair | `tm_incast_lossless` |
 | Alpha 8 on paused lossy queues | reservations never pass the buffer | 24 packets of 72 cells admitted one at a time, 1,728 cells of S = 1,792 | `tm_alpha8_paused` |
 | Cells free after every test | every cell | all 2,048 (small) and 16,384 (large) cells free and filled again after the drain, and every occupancy register reads zero | every top-level test |
-| Tests, both builds | every test passes | 23 top-level and 7 unit tests pass on each build at seed 11, and the small build's again at seed 17 | `make test-builds` in `.ci/run` |
-| Cells, small build | at most 60K before buffering | 168,198 cells and 293 SRAM macros (brl_tm_buf 84,513, brl_tm_admit 17,542, brl_tm_csr 12,360, brl_tm_queue 13,161, four brl_tm_sched 4,831 each, four brl_tm_ingress 3,141 each, four brl_tm_egress 2,174 each, glue 5), 195,476 instances after 27,278 buffers. The budget is missed (known issues) | `make synth BLOCK=tm BUILD=small` (13 min beside other work) |
-| Setup slack at 400 MHz, slow corner, small build | no negative slack | +585 ps on clocked paths after buffering (in brl_tm_admit, from a high-water mark register to the xoff refresh), with every port on the block's budget row and `rst_n` a false path, reset recovery +2,211 ps and removal +59 ps | `make synth BLOCK=tm BUILD=small` |
+| Tests, both builds | every test passes | 25 top-level and 7 unit tests pass on each build at seed 11, and the small build's again at seed 17 | `make test-builds` in `.ci/run` |
+| Cells, small build | at most 60K before buffering | 168,873 cells and 293 SRAM macros (brl_tm_buf 84,813, brl_tm_admit 17,804, brl_tm_queue 13,425, brl_tm_csr 12,360, four brl_tm_sched 4,831 each, four brl_tm_ingress 3,141 each, four brl_tm_egress 2,174 each, glue 5), 196,335 instances after 27,462 buffers. The budget is missed (known issues) | `make synth BLOCK=tm BUILD=small` (14 min beside other work) |
+| Setup slack at 400 MHz, slow corner, small build | no negative slack | +616 ps on clocked paths after buffering (in brl_tm_admit, from a high-water mark register to the xoff refresh), with every port on the block's budget row and `rst_n` a false path, reset recovery +2,211 ps and removal +59 ps | `make synth BLOCK=tm BUILD=small` |
 
 ## Known issues
 
 None of the issues below is a corrupted result or a hang, and each entry
 gives the reason. The traffic manager's entries come first.
 
-- Barite-TM is far over its cell budget: 168,198 cells in `make synth BLOCK=tm BUILD=small` against 60K. Most of it is brl_tm_buf
-  (84,513 cells), whose four transmitters each select a 256-bit beat from any
+- Barite-TM is far over its cell budget: 168,873 cells in `make synth BLOCK=tm BUILD=small` against 60K. Most of it is brl_tm_buf
+  (84,813 cells), whose four transmitters each select a 256-bit beat from any
   of the 32 lanes of the eight banks. A bank that serves one read at a time
   would cut that to about 13K but lost 3% to 6% of the read clocks of long
   packets in the unit test, against the 99% line-rate target, so it was not
   taken (microarchitecture notes, "Area and timing"). brl_tm_admit (about
-  17.5K against an aim of 12K), brl_tm_csr and brl_tm_queue are over their aims
+  17.8K against an aim of 12K), brl_tm_csr and brl_tm_queue are over their aims
   too. The budget is an area figure, and no function or test depends on it.
 - Barite-TM has no layout yet. `make pnr` does not take `BLOCK=tm`, and at
   its present size the small build could not be laid out whole on this
