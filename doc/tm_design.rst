@@ -334,7 +334,7 @@ rather than a budget, and neither has been made.
 
 Two units still miss setup in the same runs, on paths whose ports keep the
 unit row: brl_tm_sched by 103 ps from ``cfg`` through the DWRR selection to
-``boost_q``, and brl_tm_admit by 329 ps from an alpha code in ``cfg`` through
+``boost_q``, and brl_tm_admit by 359 ps from an alpha code in ``cfg`` through
 the dynamic threshold to ``shared_used_q``. This is logic deeper than the
 unit row allows rather than a fault of the budgets. The class write check in
 brl_tm_admit is not on that path, and its own paths keep at least 888 ps.

@@ -135,9 +135,9 @@ wall times are those of a busy machine.
 | Small build on other seeds (1.0) | every test passes | all 62 top-level and 9 unit tests pass at seeds 1 to 5 and 11 on one compile (427 passed with `hash_columns`). One seed's tests take 97 to 113 s of simulation | `make test BUILD=small EXTRA_SEEDS="1 2 3 4 5"` |
 | Large build on other seeds (1.0) | every test passes | all 71 tests pass at seeds 1, 2 and 3 on one compile (214 passed with `hash_columns`) | `make test BUILD=large SEED=1 EXTRA_SEEDS="2 3"` |
 | Line and branch coverage | 90% each | 98.9% of lines (2,492 of 2,520) and 99.0% of branches (754 of 762), with 55 of 55 cover points hit | `make coverage` |
-| Simulation speed, large build, 90% lookups | 20,000 clocks per second | `route_random` ran at 18,118 in the last run of `.ci/run` and at 23,151 in the run before it, with layouts and other builds beside both, and the long tests of `make perf` at 16,742 (`perf_route_mix`) and 16,921 (`perf_acl_load`) on a loaded machine. In 1.0 it ran at 16,270 to 24,484 under lighter load | every test prints it (`make test`, `make perf`) |
+| Simulation speed, large build, 90% lookups | 20,000 clocks per second | `route_random` ran at 50,006 in the last run of `.ci/run`, with one unit synthesis beside it, and at 18,118 and 23,151 in two earlier runs with layouts and other builds beside them, and the long tests of `make perf` at 16,742 (`perf_route_mix`) and 16,921 (`perf_acl_load`) on a loaded machine. In 1.0 it ran at 16,270 to 24,484 under lighter load | every test prints it (`make test`, `make perf`) |
 | Top-level tests on the SRAM macro grid, small build (1.0) | every test passes | all 38 pass at seeds 11 and 17 in CI, and at seeds 1, 2 and 3 (115 passed with `hash_columns`) | `make test-builds`, `make test-macros SEED=1 EXTRA_SEEDS="2 3"` |
-| CI wall-clock time | about 30 minutes with coverage, formal and mutants (10 minutes for lint, test and elab alone) | 1,221 s (20 min) for all six targets on a clean clone with an empty HOME, of which `make test-builds` took 916 s (145 small runs at seeds 11 and 17, 73 large, 77 on the macro grid, and 60 and 30 runs of the traffic manager's small and large builds) and `make mutants` 226 s. The longest test is `vrf_fill` on the large build (119 s) | `.ci/run` |
+| CI wall-clock time | about 30 minutes with coverage, formal and mutants (10 minutes for lint, test and elab alone) | 565 s (9.4 min) for all six targets on a clean clone with an empty HOME, of which `make test-builds` took 444 s (145 small runs at seeds 11 and 17, 73 large, 77 on the macro grid, and 64 and 32 runs of the traffic manager's small and large builds) and `make mutants` 85 s. The longest test is `vrf_fill` on the large build (54 s) | `.ci/run` |
 
 Cells per unit in the small build, before buffering:
 
@@ -165,7 +165,7 @@ that its depth reaches a release or a move.
 `make mutants` runs the 31 deliberate test bugs of `dv/mutants/table.csv`,
 each on a copy of `rtl/` against its own unit test. 28 are killed, one is
 proved equivalent with eqy (row 5) and two are waived with their reasons
-(rows 17 and 23). The run took 226 s in the last run of `.ci/run`.
+(rows 17 and 23). The run took 85 s in the last run of `.ci/run`.
 
 `make pnr BUILD=small` lays out the small build (ASAP7, 400 MHz, both
 corners) in two steps. It first takes every unit alone, two at a time,
@@ -441,7 +441,7 @@ gives the reason. The traffic manager's entries come first.
 - Units synthesized alone miss setup on logic deeper than their port budgets
   allow: `make synth BUILD=small UNIT=brl_lpm_upd` by 180 ps (from
   `lpmupd_key_walk` to `lpmupd_arb_node`), and with `BLOCK=tm` brl_tm_sched
-  by 103 ps (`cfg` to `boost_q`), and brl_tm_admit by 329 ps (an alpha code
+  by 103 ps (`cfg` to `boost_q`), and brl_tm_admit by 359 ps (an alpha code
   in `cfg` through the dynamic threshold to `shared_used_q`). Units synthesized alone also show -8 ps to
   -23 ps of reset removal at their `rst_n` port, with an ideal clock and no
   buffering of the reset tree. The whole builds meet timing in `make synth`,
@@ -469,8 +469,8 @@ gives the reason. The traffic manager's entries come first.
   input registers. The budget is an area figure that no function or timing
   depends on.
 - The large build's simulations run below the 20,000 clocks per second aimed
-  at when the machine is loaded (`route_random` at 18,118 in the last run of
-  `.ci/run`, `perf_route_mix` at 16,742). It is a figure of the testbench's
+  at when the machine is loaded (`route_random` at 18,118 in a run of
+  `.ci/run` with other builds beside it, `perf_route_mix` at 16,742). It is a figure of the testbench's
   speed on a busy machine, and no result depends on it.
 - The unit port budgets refer to the clock pin of the register at the middle
   of each unit's clock tree, not to a virtual clock. A virtual clock with the
