@@ -93,19 +93,22 @@ module brl_tm_admit
     return level_t'({1'b0, value});
   endfunction
 
-  // T = alpha * free, rounded down, and zero for a pool that is used up
+  function automatic logic [ALPHA_W-1:0] alpha_clamped(input logic [ALPHA_W-1:0] code);
+    return code > ALPHA_W'(ALPHA_CODE_MAX) ? ALPHA_W'(ALPHA_CODE_MAX) : code;
+  endfunction
+
+  // T = alpha * free, rounded down, and zero for a pool that is used up. The
+  // code must be clamped already.
   function automatic level_t threshold_of(input level_t free, input logic [ALPHA_W-1:0] code);
-    logic [ALPHA_W-1:0] clamped;
-    logic [ WIDE_W-1:0] wide;
-    clamped = code > ALPHA_W'(ALPHA_CODE_MAX) ? ALPHA_W'(ALPHA_CODE_MAX) : code;
+    logic [WIDE_W-1:0] wide;
     if (free <= 0) begin
       return '0;
-    end else if (clamped >= ALPHA_W'(ALPHA_CODE_ONE)) begin
-      wide = WIDE_W'(free[LEVEL_W-2:0]) << (clamped - ALPHA_W'(ALPHA_CODE_ONE));
+    end else if (code >= ALPHA_W'(ALPHA_CODE_ONE)) begin
+      wide = WIDE_W'(free[LEVEL_W-2:0]) << (code - ALPHA_W'(ALPHA_CODE_ONE));
       return wide > WIDE_W'({1'b0, {(LEVEL_W - 1) {1'b1}}}) ? {1'b0, {(LEVEL_W - 1) {1'b1}}} :
           level_t'(wide);
     end else begin
-      return free >>> (ALPHA_W'(ALPHA_CODE_ONE) - clamped);
+      return free >>> (ALPHA_W'(ALPHA_CODE_ONE) - code);
     end
   endfunction
 
@@ -198,13 +201,13 @@ module brl_tm_admit
   logic         [            PORT_W-1:0] decide_port_q;
   index_t                                decide_queue_q;
   index_t                                decide_pair_q;
-  logic         [           CLASS_W-1:0] decide_class_q;
   logic         [       PKT_CELLS_W-1:0] decide_cells_q;
+  logic                                  decide_lossless_q;
+  logic         [           ALPHA_W-1:0] decide_alpha_q;
   level_t                                decide_min_room_q;
   level_t                                decide_reserve_room_q;
   level_t                                decide_headroom_room_q;
   level_t                                decide_buffer_room_q;
-  logic                                  decide_lossless;
   queue_count_t                          queue_admitted_read;
   queue_count_t                          queue_released_read;
   pair_count_t                           pair_admitted_read;
@@ -394,8 +397,11 @@ module brl_tm_admit
   end
 
   // Decision stage inputs
-  // The rooms left in MIN, R and HR are taken from the configuration here, one
-  // clock ahead of the compares.
+  // Every class field that the decision uses is taken here, one clock ahead
+  // of the compares, to keep the configuration ports and the class mux off
+  // the path to the counters. These are the mode, the clamped alpha of the
+  // shared pool that the class uses (ingress if lossless, else egress) and
+  // the rooms left in MIN, R and HR.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       decide_valid_q <= 1'b0;
@@ -409,8 +415,13 @@ module brl_tm_admit
       decide_port_q <= request_port;
       decide_queue_q <= request_queue;
       decide_pair_q <= request_pair;
-      decide_class_q <= request.traffic_class;
       decide_cells_q <= request.cells;
+      decide_lossless_q <= cfg.class_cfg[request.traffic_class].lossless;
+      decide_alpha_q <= alpha_clamped(
+          cfg.class_cfg[request.traffic_class].lossless ?
+              cfg.class_cfg[request.traffic_class].ingress_alpha :
+              cfg.class_cfg[request.traffic_class].egress_alpha
+      );
       decide_min_room_q <= level_of(
           cfg.class_cfg[request.traffic_class].min_cells
       ) - level_t'(request.cells);
@@ -605,15 +616,10 @@ module brl_tm_admit
 
   assign decide_queue = queue_less(decide_queue_admitted, decide_queue_released);
   assign decide_pair = pair_less(decide_pair_admitted, decide_pair_released);
-  assign decide_lossless = cfg.class_cfg[decide_class_q].lossless;
   assign decide_free = level_of(shared_pool_q) - level_of(shared_used_q);
-  assign decide_threshold = threshold_of(
-      decide_free,
-      decide_lossless ? cfg.class_cfg[decide_class_q].ingress_alpha :
-                        cfg.class_cfg[decide_class_q].egress_alpha
-  );
+  assign decide_threshold = threshold_of(decide_free, decide_alpha_q);
   assign decide_own_shared = level_of(
-      decide_lossless ? decide_pair.shared : decide_queue.shared
+      decide_lossless_q ? decide_pair.shared : decide_queue.shared
   ) + level_t'(decide_cells_q);
 
   // Pool choice
@@ -628,7 +634,7 @@ module brl_tm_admit
     admit = 1'b0;
     admit_pool = POOL_SHARED;
     if (decide_valid_q && fit_buffer) begin
-      if (!decide_lossless) begin
+      if (!decide_lossless_q) begin
         if (fit_min) begin
           admit = 1'b1;
           admit_pool = POOL_MIN;
@@ -663,7 +669,7 @@ module brl_tm_admit
   always_ff @(posedge clk) begin
     if (decide_valid_q) begin
       resp_q.admit <= admit;
-      resp_q.lossless <= decide_lossless;
+      resp_q.lossless <= decide_lossless_q;
       resp_q.pool <= admit_pool;
     end
   end
@@ -841,10 +847,10 @@ module brl_tm_admit
     end else begin
       for (int class_index = 0; class_index < NUM_CLASSES; class_index++) begin
         class_threshold_q[class_index] <= threshold_of(
-            decide_free, cfg.class_cfg[class_index].ingress_alpha
+            decide_free, alpha_clamped(cfg.class_cfg[class_index].ingress_alpha)
         );
         class_threshold_xon_q[class_index] <= threshold_of(
-            decide_free, cfg.class_cfg[class_index].ingress_alpha
+            decide_free, alpha_clamped(cfg.class_cfg[class_index].ingress_alpha)
         ) - level_of(
             cfg.xon_offset
         );
