@@ -127,7 +127,11 @@ Admission and registers
 
 brl_tm_admit decides one request per clock. A request accepted in clock a is
 decided in a + 1 against counters that include every earlier decision and
-every release handed over by a - 1, and the answer is out in a + 2. The
+every release handed over by a - 1, and the answer is out in a + 2. The class
+fields that the decision uses (the mode, the alpha of the shared pool that
+the class uses, clamped, and the rooms left in MIN, R and HR) are registered
+with the request in a, so that no configuration bit and no class mux is on
+the path from the decision to the counters. S is read in a + 1. The
 occupancy counts are kept in RAMs as admitted and released totals, with the
 writes of the clock before forwarded to the next decision. An admission also
 checks that the cells in use in every pool plus the packet's cells fit the
@@ -190,7 +194,9 @@ After an apply brl_tm_csr waits ``SETTLE_CLOCKS`` = 44 clocks before it
 answers. Let D be the clock of done. Entry 0 of the next pass is issued in
 D - 1, reads can hold every fourth clock from D + 2, and entry 31 is issued
 by D + 40. The pass's S is registered in D + 44, the class thresholds in
-D + 45 and xoff in D + 46, which is the clock after the response. A pair
+D + 45 and xoff in D + 46, which is the clock after the response. A decision
+takes the new class fields for every request accepted from D + 1, and the new
+S in every decision from D + 44, so the decisions never set this wait. A pair
 skipped as above has its state by D + 44 and its xoff by D + 45. An
 ``XON_OFFSET`` write applies in its merge clock and needs every pair state
 refreshed once, which leaves one clock to spare in the same case. The unit
