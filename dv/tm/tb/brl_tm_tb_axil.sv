@@ -167,4 +167,70 @@ module brl_tm_tb_axil (
     axil_rready = 1'b0;
   endtask
 
+  // Back-to-back reads
+  // read_stream holds arvalid and rready high and cycles through stream_addresses until
+  // stream_stop is set, so the block takes each read as soon as it can. A positive gap drops
+  // arvalid for that many clocks after each address transfer.
+  bit stream_stop;
+  bit [15:0] stream_addresses[$];
+  bit [15:0] stream_taken_address[$];
+  longint stream_taken_cycle[$];
+  bit [31:0] stream_data[$];
+  int stream_bad_responses;
+
+  task automatic read_stream(input int gap = 0);
+    int next;
+    int gap_left;
+    int waited;
+    bit address_now;
+    bit data_now;
+    stream_taken_address.delete();
+    stream_taken_cycle.delete();
+    stream_data.delete();
+    stream_bad_responses = 0;
+    next = 0;
+    gap_left = 0;
+    waited = 0;
+    #(DRIVE_SKEW);
+    axil_araddr  = stream_addresses[0];
+    axil_arvalid = 1'b1;
+    axil_rready  = 1'b1;
+    forever begin
+      @(posedge clk);
+      address_now = axil_arvalid && axil_arready;
+      data_now = axil_rvalid && axil_rready;
+      if (address_now) begin
+        stream_taken_address.push_back(axil_araddr);
+        stream_taken_cycle.push_back(brl_tm_ref_pkg::cycle);
+        read_address_cycle = brl_tm_ref_pkg::cycle;
+        waited = 0;
+      end
+      if (data_now) begin
+        stream_data.push_back(axil_rdata);
+        if (axil_rresp != 2'b00) stream_bad_responses++;
+      end
+      #(DRIVE_SKEW);
+      if (address_now) begin
+        axil_arvalid = 1'b0;
+        next = (next + 1) % stream_addresses.size();
+        gap_left = gap;
+      end
+      if (!axil_arvalid && !stream_stop) begin
+        if (gap_left > 0) gap_left--;
+        else begin
+          axil_araddr  = stream_addresses[next];
+          axil_arvalid = 1'b1;
+        end
+      end
+      if (stream_stop && !axil_arvalid && stream_data.size() == stream_taken_cycle.size()) break;
+      if (++waited > timeout_clocks) begin
+        brl_tm_ref_pkg::fail($sformatf("AXI4-Lite read stream: no transfer in %0d clocks",
+                                       timeout_clocks));
+        axil_arvalid = 1'b0;
+        break;
+      end
+    end
+    axil_rready = 1'b0;
+  endtask
+
 endmodule

@@ -162,6 +162,7 @@ module brl_tm_tests;
   `include "brl_tm_tests_bounds.svh"
   `include "brl_tm_tests_reset_write.svh"
   `include "brl_tm_tests_recompute.svh"
+  `include "brl_tm_tests_class_xoff.svh"
 
   endclass
 
@@ -220,6 +221,7 @@ module brl_tm_tests;
   `BRL_TM_TEST(tm_peak_clear)
   `BRL_TM_TEST(tm_reset_class_write)
   `BRL_TM_TEST(tm_pool_recompute)
+  `BRL_TM_TEST(tm_class_write_xoff)
 
 `undef BRL_TM_TEST
 
