@@ -399,9 +399,7 @@ module brl_tm_admit
   // Decision stage inputs
   // Every class field that the decision uses is taken here, one clock ahead
   // of the compares, to keep the configuration ports and the class mux off
-  // the path to the counters. These are the mode, the clamped alpha of the
-  // shared pool that the class uses (ingress if lossless, else egress) and
-  // the rooms left in MIN, R and HR.
+  // the path to the counters.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       decide_valid_q <= 1'b0;

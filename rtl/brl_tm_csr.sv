@@ -64,13 +64,12 @@ module brl_tm_csr
   // write applies in the clock of done, D. The next pass issues entry 0 in
   // D - 1 and, with reads holding every fourth clock from D + 2, entry 31 by
   // D + 40, so S, the thresholds and xoff follow by D + 46, the clock after
-  // the response. A decision takes the class fields with its request, new for
-  // every request taken from D + 1, and S one clock later, new in every
-  // decision from D + 44, so decisions never set the wait. A pair whose sweep
-  // in D + 1 or D + 2 is skipped, because a decision has just refreshed it
-  // with the old value, takes the new one at its next sweep by D + 44. An xon
-  // offset applies in its merge clock and keeps one clock to spare in the same
-  // way.
+  // the response. Decisions never set the wait. A request granted from D + 1
+  // takes the new class fields, and the decisions use the new S from D + 44.
+  // A pair whose sweep in D + 1 or D + 2 is skipped, because a decision has
+  // just refreshed it with the old value, takes the new one at its next sweep
+  // by D + 44. An xon offset applies in its merge clock and keeps one clock to
+  // spare in the same way.
   localparam int SETTLE_CLOCKS = 44;
   localparam int SETTLE_W = $clog2(SETTLE_CLOCKS + 1);
   localparam logic [1:0] RESP_OKAY = 2'b00;
