@@ -143,7 +143,10 @@ The shared pool size S is a sum over every queue and pair, so a background
 sweep recomputes it. The sweep reads one queue and the pair of the same index
 per clock from its own copies of the counter RAMs, and a pass of the 32
 indexes adds up the terms max(configured, held) of S. Every term only falls
-while the configuration holds, so S is never above its true value. A software
+while the configuration holds, so S is then never above its true value. After
+a class write it can be above it for one pass: a decision in the clocks
+around the apply still uses the old class fields and can fill a queue or pair
+beyond its new reserve after the pass has read that index. A software
 read of an occupancy register takes the sweep's RAMs for one clock, and the
 sweep waits. brl_tm_csr issues at most one such read in four clocks, so a pass
 takes at most 43 clocks (32 indexes and 11 reads), and a class write check
@@ -340,8 +343,9 @@ rather than a budget, and neither has been made.
 
 Two units still miss setup in the same runs, on paths whose ports keep the
 unit row: brl_tm_sched by 103 ps from ``cfg`` through the DWRR selection to
-``boost_q``, and brl_tm_admit by 359 ps from an alpha code in ``cfg`` through
-the dynamic threshold to ``shared_used_q``. This is logic deeper than the
-unit row allows rather than a fault of the budgets. The class write check in
-brl_tm_admit is not on that path, and its own paths keep at least 888 ps.
-brl_tm_csr meets setup with 192 ps to spare.
+``boost_q``, and brl_tm_admit by 120 ps from a class reserve in ``cfg``
+through the xoff pair state to ``u_xoff.pair_state_q``, with 17,601 cells.
+This is logic deeper than the unit row allows rather than a fault of the
+budgets. The class fields of a decision are registered with its request, so
+no ``cfg`` bit is on the path from a decision to the counters. brl_tm_csr
+meets setup with 192 ps to spare.

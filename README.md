@@ -135,9 +135,9 @@ wall times are those of a busy machine.
 | Small build on other seeds (1.0) | every test passes | all 62 top-level and 9 unit tests pass at seeds 1 to 5 and 11 on one compile (427 passed with `hash_columns`). One seed's tests take 97 to 113 s of simulation | `make test BUILD=small EXTRA_SEEDS="1 2 3 4 5"` |
 | Large build on other seeds (1.0) | every test passes | all 71 tests pass at seeds 1, 2 and 3 on one compile (214 passed with `hash_columns`) | `make test BUILD=large SEED=1 EXTRA_SEEDS="2 3"` |
 | Line and branch coverage | 90% each | 98.9% of lines (2,492 of 2,520) and 99.0% of branches (754 of 762), with 55 of 55 cover points hit | `make coverage` |
-| Simulation speed, large build, 90% lookups | 20,000 clocks per second | `route_random` ran at 50,006 in the last run of `.ci/run`, with one unit synthesis beside it, and at 18,118 and 23,151 in two earlier runs with layouts and other builds beside them, and the long tests of `make perf` at 16,742 (`perf_route_mix`) and 16,921 (`perf_acl_load`) on a loaded machine. In 1.0 it ran at 16,270 to 24,484 under lighter load | every test prints it (`make test`, `make perf`) |
+| Simulation speed, large build, 90% lookups | 20,000 clocks per second | `route_random` ran at 39,562 in the last run of `.ci/run`, with a synthesis of the traffic manager beside it, and at 18,118 and 23,151 in two earlier runs with layouts and other builds beside them, and the long tests of `make perf` at 16,742 (`perf_route_mix`) and 16,921 (`perf_acl_load`) on a loaded machine. In 1.0 it ran at 16,270 to 24,484 under lighter load | every test prints it (`make test`, `make perf`) |
 | Top-level tests on the SRAM macro grid, small build (1.0) | every test passes | all 38 pass at seeds 11 and 17 in CI, and at seeds 1, 2 and 3 (115 passed with `hash_columns`) | `make test-builds`, `make test-macros SEED=1 EXTRA_SEEDS="2 3"` |
-| CI wall-clock time | about 30 minutes with coverage, formal and mutants (10 minutes for lint, test and elab alone) | 565 s (9.4 min) for all six targets on a clean clone with an empty HOME, of which `make test-builds` took 444 s (145 small runs at seeds 11 and 17, 73 large, 77 on the macro grid, and 64 and 32 runs of the traffic manager's small and large builds) and `make mutants` 85 s. The longest test is `vrf_fill` on the large build (54 s) | `.ci/run` |
+| CI wall-clock time | about 30 minutes with coverage, formal and mutants (10 minutes for lint, test and elab alone) | 656 s (10.9 min) for all six targets on a clean clone with an empty HOME, with a synthesis of the traffic manager beside it, of which `make test-builds` took 531 s (145 small runs at seeds 11 and 17, 73 large, 77 on the macro grid, and 66 and 33 runs of the traffic manager's small and large builds) and `make mutants` 100 s. The longest test is `vrf_fill` on the large build (75 s) | `.ci/run` |
 
 Cells per unit in the small build, before buffering:
 
@@ -165,7 +165,7 @@ that its depth reaches a release or a move.
 `make mutants` runs the 31 deliberate test bugs of `dv/mutants/table.csv`,
 each on a copy of `rtl/` against its own unit test. 28 are killed, one is
 proved equivalent with eqy (row 5) and two are waived with their reasons
-(rows 17 and 23). The run took 85 s in the last run of `.ci/run`.
+(rows 17 and 23). The run took 100 s in the last run of `.ci/run`.
 
 `make pnr BUILD=small` lays out the small build (ASAP7, 400 MHz, both
 corners) in two steps. It first takes every unit alone, two at a time,
@@ -300,22 +300,22 @@ in the test that measured it, and the small build's figures are from seed 11.
 | Lossless incast, three ports into one, sender response 100 clocks | no lossless packet lost | none lost, in order and byte-exact, with HR 240 cells from the formula, and xoff rising 47 to 61 times per pair | `tm_incast_lossless` |
 | Alpha 8 on paused lossy queues | reservations never pass the buffer | 24 packets of 72 cells admitted one at a time, 1,728 cells of S = 1,792 | `tm_alpha8_paused` |
 | Cells free after every test | every cell | all 2,048 (small) and 16,384 (large) cells free and filled again after the drain, and every occupancy register reads zero | every top-level test |
-| Tests, both builds | every test passes | 25 top-level and 7 unit tests pass on each build at seed 11, and the small build's again at seed 17 | `make test-builds` in `.ci/run` |
-| Cells, small build | at most 60K before buffering | 168,873 cells and 293 SRAM macros (brl_tm_buf 84,813, brl_tm_admit 17,804, brl_tm_queue 13,425, brl_tm_csr 12,360, four brl_tm_sched 4,831 each, four brl_tm_ingress 3,141 each, four brl_tm_egress 2,174 each, glue 5), 196,335 instances after 27,462 buffers. The budget is missed (known issues) | `make synth BLOCK=tm BUILD=small` (14 min beside other work) |
-| Setup slack at 400 MHz, slow corner, small build | no negative slack | +616 ps on clocked paths after buffering (in brl_tm_admit, from a high-water mark register to the xoff refresh), with every port on the block's budget row and `rst_n` a false path, reset recovery +2,211 ps and removal +59 ps | `make synth BLOCK=tm BUILD=small` |
+| Tests, both builds | every test passes | 26 top-level and 7 unit tests pass on each build at seed 11, and the small build's again at seed 17 | `make test-builds` in `.ci/run` |
+| Cells, small build | at most 60K before buffering | 168,233 cells and 293 SRAM macros (brl_tm_buf 84,444, brl_tm_admit 17,882, brl_tm_queue 12,725, brl_tm_csr 12,583, four brl_tm_sched 4,740 each, four brl_tm_ingress 3,141 each, four brl_tm_egress 2,174 each, glue 5), 195,396 instances after 27,163 buffers. The budget is missed (known issues) | `make synth BLOCK=tm BUILD=small` (12 min beside `.ci/run`) |
+| Setup slack at 400 MHz, slow corner, small build | no negative slack | +594 ps on clocked paths after buffering (in brl_tm_admit, from the decision's queue index to `shared_used_q`), with every port on the block's budget row and `rst_n` a false path, reset recovery +2,211 ps and removal +59 ps | `make synth BLOCK=tm BUILD=small` |
 
 ## Known issues
 
 None of the issues below is a corrupted result or a hang, and each entry
 gives the reason. The traffic manager's entries come first.
 
-- Barite-TM is far over its cell budget: 168,873 cells in `make synth BLOCK=tm BUILD=small` against 60K. Most of it is brl_tm_buf
-  (84,813 cells), whose four transmitters each select a 256-bit beat from any
+- Barite-TM is far over its cell budget: 168,233 cells in `make synth BLOCK=tm BUILD=small` against 60K. Most of it is brl_tm_buf
+  (84,444 cells), whose four transmitters each select a 256-bit beat from any
   of the 32 lanes of the eight banks. A bank that serves one read at a time
   would cut that to about 13K but lost 3% to 6% of the read clocks of long
   packets in the unit test, against the 99% line-rate target, so it was not
   taken (microarchitecture notes, "Area and timing"). brl_tm_admit (about
-  17.8K against an aim of 12K), brl_tm_csr and brl_tm_queue are over their aims
+  17.9K against an aim of 12K), brl_tm_csr and brl_tm_queue are over their aims
   too. The budget is an area figure, and no function or test depends on it.
 - Barite-TM has no layout yet. `make pnr` does not take `BLOCK=tm`, and at
   its present size the small build could not be laid out whole on this
@@ -375,16 +375,21 @@ gives the reason. The traffic manager's entries come first.
   lost.
 - An accepted class write waits `SETTLE_CLOCKS` = 44 clocks after it
   applies, which leaves no clock to spare against the rule that xoff uses the
-  new value from the clock after the response. With 43 or 41 on a copy of the
-  sources every top-level test still passed and only `unit_csr` failed, and
-  that unit test takes the clocks of S and xoff from the design's own
-  signals. No top-level test checks xoff in the clock after a class write's
-  response. This was found in the RTL review of the class write check, and the
-  setting meets the rule by the derivation in the microarchitecture notes.
+  new value from the clock after the response. `tm_class_write_xoff` checks
+  xoff in that clock after 80 class writes, 48 of which move it, and fails
+  with 43 on a copy of the sources at seeds 11 and 17 of the small build and
+  seed 11 of the large one.
+- After a class write S can stand above its formula for one sweep pass. The
+  decisions of the clocks around the apply still use the old class fields,
+  and one of them can leave a queue or pair holding more than its new reserve
+  after the pass has read that index, so the S that decisions use from 44
+  clocks after the apply counts those cells as shared room until the next
+  pass ends, at most 44 clocks later. The buffer check of every admission
+  still keeps the cells in use within the buffer. This was found by reading
+  the RTL, and no test builds the case.
 - The class write check decides its last entry with two subtracts after the
-  term adders in one clock. It keeps 888 ps in `make synth BLOCK=tm
-  BUILD=small UNIT=brl_tm_admit`, and the large build of the traffic manager
-  has not been synthesized, so its wider sum is not timed.
+  term adders in one clock. The large build of the traffic manager has not
+  been synthesized, so its wider sum is not timed.
 - A DWRR class with a small quantum leaves its port idle after a largest
   packet of its class, because the scheduler adds one quantum per clock. With
   a quantum of 1 byte the port sat idle for 9,147 clocks in `tm_bounds`. The
@@ -441,9 +446,9 @@ gives the reason. The traffic manager's entries come first.
 - Units synthesized alone miss setup on logic deeper than their port budgets
   allow: `make synth BUILD=small UNIT=brl_lpm_upd` by 180 ps (from
   `lpmupd_key_walk` to `lpmupd_arb_node`), and with `BLOCK=tm` brl_tm_sched
-  by 103 ps (`cfg` to `boost_q`), and brl_tm_admit by 359 ps (an alpha code
-  in `cfg` through the dynamic threshold to `shared_used_q`). Units synthesized alone also show -8 ps to
-  -23 ps of reset removal at their `rst_n` port, with an ideal clock and no
+  by 103 ps (`cfg` to `boost_q`), and brl_tm_admit by 120 ps (a class
+  reserve in `cfg` through the xoff pair state to `u_xoff.pair_state_q`).
+  Units synthesized alone also show -8 ps to -23 ps of reset removal at their `rst_n` port, with an ideal clock and no
   buffering of the reset tree. The whole builds meet timing in `make synth`,
   and these are budget misses of the units alone, not fixed.
 - The layouts of brl_acl_upd and brl_acl_probe did not finish in two runs
